@@ -1,0 +1,2 @@
+rtl/lib/ion_fifo.sv
+dv/unit/fifo/tb_fifo.sv
