@@ -688,9 +688,12 @@ Each table has two descriptor slots, an active-slot bit and a 16-bit
 generation. Staging writes go to the slot that is not active. A commit flips
 the active slot of every table in the mask and adds one to its generation, in
 one cycle. The staged descriptor becomes active, and the slot of the old
-active descriptor becomes the staged slot, which you may overwrite at once. A
-version is a table and a generation. A version whose descriptor is not valid
-does not exist.
+active descriptor becomes the staged slot, marked not valid, which you may
+overwrite at once. Committing a table with no staging write since its last
+commit therefore removes the table and retires its old version. A version is a
+table and a generation. A version whose descriptor is not valid does not
+exist, and a staged descriptor that is overwritten before any commit never
+becomes a version.
 
 At most one commit is pending. A write to ``COMMIT`` while one is pending is
 refused and sets ``ERROR[2]``. A commit waits until the event queue has room,
@@ -715,8 +718,23 @@ version finds the event queue without room, the version keeps its hold, and
 the job's slot stays occupied until there is room. A commit never waits for an
 older version to retire.
 
+A hold that is released in the cycle in which a commit would apply delays
+the commit by one cycle, so that the commit sees every version that is still
+held. Room is counted once: events already reserved by an applied commit count
+as used for every later request, whether from a commit or from a released
+hold. The queue takes one event per cycle, and the events of an applied commit
+enter it before any released hold's.
+
 Read the oldest event in ``EVENT_HEAD`` and remove it with ``EVENT_POP``.
-``IRQ_CAUSE[24]`` is set each time an event enters the queue.
+``IRQ_CAUSE[24]`` is set each time an event enters the queue. A job's
+completion record can come before its version's retire event, so wait for the
+event before you reuse the memory.
+
+Generations count modulo 2^16, and you must not commit a table when its new
+generation would equal that of one of its versions whose retire event you have
+not yet popped. Otherwise two events name the same version. The engine does
+not check this rule, which only limits a table committed 65,536 times while
+one of its versions is still held or unpopped.
 
 Rings
 -----

@@ -1,0 +1,137 @@
+Design review
+=============
+
+The plan of the block was reviewed before any design work by reviewers who had
+only the requirements and the plan. Each finding was worked through a concrete
+case, and the architecture and this specification carry its fix. A second
+reading of the plan added the R rows. The M rows come from the Murphi models
+described in :doc:`models`.
+
+The last column names the test or run that covers the case. A case whose test
+is not yet in the suite says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A ring of weight 4 fills the shared descriptor queue and is then
+       paused. Admission takes only the queue head, so every ring stops, and a
+       drain reports done with four descriptors stranded.
+     - high
+     - Pause, drain and abort act on fetch only. Fetched and in-flight
+       descriptors are always admitted, an aborting ring's as aborted. Drained
+       means no fetch outstanding, nothing queued and no job uncompleted.
+     - ``ctrl`` unit test (pause, drain and abort with descriptors queued)
+   * - DR-2
+     - A job with an invalid table behind a long job completes at once and
+       advances the completion index early. An aborted job that never streamed
+       sends no job-end token, so its version never retires.
+     - high
+     - Every admitted job sends a job-end token through the streamer and the
+       reorder buffer and completes in order through the merge unit. The
+       job-end release drops the version hold.
+     - ``stream`` unit test (failed and aborted jobs), top-level tests
+   * - DR-3
+     - A 9-row bag at D = 64: the merge reads partial 0 before row 8's Kahan
+       write lands and uses a stale pair.
+     - high
+     - The bag-end token travels down the accumulator pipeline and the bank
+       passes to the merge unit only when it leaves the write stage.
+     - ``accum`` and ``accmerge`` unit tests (bags of 1, 7, 8, 9 and 17 rows at
+       D = 64 and 256)
+   * - DR-4
+     - A bf16 output row, an index array or a descriptor fetch crosses a 4 KB
+       page or the ring's end in one burst.
+     - high
+     - Every requester keeps each burst within a page, descriptor fetches end
+       at the ring's end, and the memory port asserts the rule.
+     - memory port assertion, the top-level memory model, ``stream`` unit
+       test (arrays across pages)
+   * - DR-5
+     - Two rows of 0x7F7F in sum mode overflow at a leaf node, and the TwoSum
+       error inf - inf turns the result into NaN instead of +inf.
+     - medium
+     - At every node and the final addition an infinite sum whose inputs hold
+       no NaN and no opposite infinities forces the compensation to +0.
+     - ``accmerge`` unit test (overflow at each tree level)
+   * - DR-6
+     - After reset a table's staged slot has never been active, so its first
+       commit waits forever for that slot to retire.
+     - medium
+     - Reset leaves both slots free, versions are tracked by generation, and a
+       version that never existed raises no event.
+     - ``vermgr`` unit test (first commit for one and for all 64 tables)
+   * - DR-7
+     - A busy table with 15 jobs holding its active version: a commit waits
+       about 24,000 cycles, and a deferred mask blocks commits to idle tables.
+     - high
+     - Job slots record the version they hold. A commit waits only for event
+       queue room, never for an older version to retire.
+     - ``vermgr`` unit test, top-level commit test
+   * - DR-8
+     - One-bag 20-row jobs at 128 dimensions: a streamer that looks one job
+       ahead exposes the metadata latency and reaches only 53% to 61%
+       utilization.
+     - high
+     - Metadata fetch runs ahead across admitted jobs, and the three arrays
+       are fetched at once.
+     - ``stream`` unit test (one-bag 20-row jobs at full rate), top-level
+       utilization test
+   * - DR-9
+     - The job table and the per-tag data have more readers than a 1R1W tile
+       allows.
+     - medium
+     - The per-tag buffer base and the job table stay in flops, and the
+       release-only fields go in issue order into 1R1W tiles.
+     - not yet run: the synthesis report of the storage
+   * - R-1
+     - A staging write lands while a commit of that table waits for event
+       room, so the commit activates a torn or unreviewed descriptor.
+     - high
+     - Staging writes to a table in a pending commit's mask are refused with
+       ``ERROR[0]``, up to and including the applying cycle, and a staging
+       write copies the whole descriptor in one step.
+     - ``vermgr`` unit test (staging refused while pending)
+   * - R-2
+     - A job stopped in mid-bag by an abort or a metadata error leaves an open
+       bag whose poison and partial state leak into the next job's first bag.
+     - high
+     - A stopped bag ends with a bag-end token marked discard, which frees the
+       bank and writes nothing.
+     - ``stream`` unit test (abort and metadata error in mid-bag)
+   * - R-3
+     - A descriptor read error on one of two descriptors in a burst: the
+       failed descriptor never becomes a job, so the next job's completion
+       takes its place.
+     - high
+     - An unreadable descriptor is admitted in its place with
+       ``desc_read_err`` and no bags, and the ring halts.
+     - ``ctrl`` unit test (descriptor read error on one ring)
+   * - R-4
+     - A ring of size 4 whose host reads completions slowly: records of jobs 4
+       to 7 overwrite those of jobs 0 to 3 before they are read.
+     - medium
+     - The specification binds the host: the producer index must not lead the
+       completion records read by more than the ring size.
+     - no test: a rule for software
+   * - R-5
+     - A build Q row split at 4 KB has its scale and bias in the second read,
+       which may not have returned when the first is released.
+     - medium
+     - Build Q is not built yet. Its rule will release a split row only when
+       both reads have returned.
+     - not built yet
+   * - R-6
+     - The job gave no index count, so index prefetch either overruns the
+       array into an unmapped page or waits for the offsets.
+     - high
+     - The descriptor carries ``num_indices``. Index and weight fetches stop at
+       it, and an offset past it fails the job with ``bad_offsets``.
+     - ``stream`` unit test (offsets past the index count, arrays at a page
+       end)
