@@ -135,3 +135,38 @@ is not yet in the suite says so.
        it, and an offset past it fails the job with ``bad_offsets``.
      - ``stream`` unit test (offsets past the index count, arrays at a page
        end)
+   * - M-1
+     - A table is committed twice without a staging write in between. The
+       first version retires, then a third commit makes its descriptor active
+       again as a new generation, and jobs read retired memory.
+     - high
+     - A commit marks the old active slot not valid, so a commit with no new
+       staging write removes the table.
+     - ``versions`` model, ``vermgr`` unit test
+   * - M-2
+     - The generation counter wraps onto a version whose retire event is still
+       queued, so two events name the same version.
+     - low
+     - The specification forbids a commit whose new generation equals that of
+       an unpopped version. The engine does not check it.
+     - ``versions`` model, no test: a rule for software
+   * - M-3
+     - A released hold pushes its event into room that an applied commit has
+       reserved, and the commit's events no longer fit.
+     - high
+     - A released hold needs an entry that is neither in use nor reserved.
+     - ``versions`` model, ``vermgr`` unit test (event queue full)
+   * - M-4
+     - A job-end release drops the last hold of a table's active version in
+       the cycle in which a commit of that table applies. The commit sees the
+       version held and the release sees it active, so it never retires.
+     - high
+     - A commit never applies in a cycle in which a hold is dropped.
+     - ``versions`` model, ``vermgr`` unit test (commit and drop together)
+   * - M-5
+     - The engine is reset alone with a read outstanding, and the old beat
+       returns for a tag that is not outstanding.
+     - medium
+     - The memory subsystem must be reset with the engine, as the
+       specification states.
+     - ``rob`` model, top-level reset test
