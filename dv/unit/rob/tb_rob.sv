@@ -1,0 +1,372 @@
+// Reorder buffer unit test
+
+module tb_rob;
+  import ion_pkg::*;
+  import tb_rob_pkg::*;
+
+  localparam int unsigned CaseTimeout = 400_000;
+
+  logic        clk = 1'b0;
+  int unsigned passed;
+  int unsigned failed;
+  tb_rob_env   env;
+
+  always #5 clk = ~clk;
+
+  tb_rob_if u_if (.clk(clk));
+
+  ion_rob #(
+      .Cfg(IonCfgS)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (u_if.rst_n),
+      .req_valid_i   (u_if.req_valid),
+      .req_ready_o   (u_if.req_ready),
+      .req_i         (u_if.req),
+      .row_ar_valid_o(u_if.ar_valid),
+      .row_ar_ready_i(u_if.ar_ready),
+      .row_ar_o      (u_if.ar),
+      .row_r_valid_i (u_if.r_valid),
+      .row_r_i       (u_if.r),
+      .rel_valid_o   (u_if.rel_valid),
+      .rel_ready_i   (u_if.rel_ready),
+      .rel_o         (u_if.rel),
+      .drop_valid_o  (u_if.drop_valid),
+      .drop_slot_o   (u_if.drop_slot)
+  );
+
+  // Cycle loop of the environment
+  always @(negedge clk) begin
+    if (env != null) begin
+      env.drive();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (env != null) begin
+      env.sample();
+    end
+  end
+
+  task automatic start_case(input string name);
+    $display("[tb_rob] case %s", name);
+    env.profile = new();
+    env.profile.name = name;
+    env.stimulus.jobs_made = 0;
+    env.generate_more = 1'b1;
+    env.force_rel_ready = 1'b0;
+    env.hold_memory = 1'b0;
+    env.clear_stats();
+  endtask
+
+  task automatic wait_idle();
+    int unsigned waited;
+    waited = 0;
+    while (!(env.stimulus.jobs_made >= env.profile.jobs && env.idle())) begin
+      @(negedge clk);
+      waited++;
+      if (waited > CaseTimeout) begin
+        env.report($sformatf(
+                   "case %s did not drain: %0d entries, %0d reads awaiting AR",
+                   env.profile.name,
+                   env.expected.size(),
+                   env.awaiting_ar.size()
+                   ));
+        break;
+      end
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic end_case(input int unsigned errors_before);
+    $display(
+        "[tb_rob] %s: %0d reads, %0d beats and %0d tokens released, %0d error beats, peak %0d reads and %0d beats outstanding",
+        env.profile.name, env.ar_count, env.beats_released, env.tokens_released, env.error_beats,
+        env.max_reads, env.max_beats);
+    if (env.errors == errors_before) begin
+      passed++;
+      $display("[tb_rob] %s: passed", env.profile.name);
+    end else begin
+      failed++;
+      $display("[tb_rob] %s: FAILED (%0d errors)", env.profile.name, env.errors - errors_before);
+    end
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    u_if.rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    env.clear();
+
+    // Release between the edges so that the next edge is the first one out of reset
+    @(posedge clk);
+    #2 u_if.rst_n = 1'b1;
+  endtask
+
+  function automatic void expect_ratio(input string what, input int unsigned count,
+                                       input int unsigned first, input int unsigned last,
+                                       input int unsigned percent);
+    int unsigned span;
+    span = last - first + 1;
+    $display("[tb_rob] %s: %0d in %0d cycles", what, count, span);
+    if (count == 0 || count * 100 < span * percent) begin
+      env.report($sformatf("%s: %0d in %0d cycles, below %0d%%", what, count, span, percent));
+    end
+  endfunction
+
+  initial begin
+    int unsigned errors_before;
+    int unsigned cycles;
+    int unsigned gaps;
+
+    passed = 0;
+    failed = 0;
+    u_if.rst_n = 1'b1;
+    u_if.req_valid = 1'b0;
+    u_if.req = '0;
+    u_if.ar_ready = 1'b0;
+    u_if.r_valid = 1'b0;
+    u_if.r = '0;
+    u_if.rel_ready = 1'b0;
+    env = new(u_if);
+    #1 u_if.rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    u_if.rst_n = 1'b1;
+
+    // Random order, latency and backpressure
+    errors_before = env.errors;
+    start_case("random traffic");
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 300;
+    env.profile.ar_rate = 80;
+    env.profile.r_rate = 80;
+    env.profile.rel_rate = 70;
+    env.profile.err_percent = 2;
+    env.profile.split_percent = 15;
+    env.profile.rows_max = 12;
+    env.profile.jobs = 60;
+    wait_idle();
+    end_case(errors_before);
+
+    // Tokens between reads, empty bags and empty jobs
+    errors_before = env.errors;
+    start_case("tokens");
+    env.profile.latency_max = 60;
+    env.profile.rel_rate = 80;
+    env.profile.bags_max = 6;
+    env.profile.rows_max = 2;
+    env.profile.jobs = 150;
+    wait_idle();
+    end_case(errors_before);
+
+    // Error responses
+    errors_before = env.errors;
+    start_case("errors");
+    env.profile.latency_max = 100;
+    env.profile.err_percent = 25;
+    env.profile.jobs = 30;
+    wait_idle();
+    end_case(errors_before);
+
+    // Every beat of the buffer reserved by 16-beat reads
+    errors_before = env.errors;
+    start_case("full buffer");
+    env.profile.latency_min = 300;
+    env.profile.latency_max = 400;
+    env.profile.beats_min = 16;
+    env.profile.split_percent = 0;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 2;
+    env.profile.rows_min = 20;
+    env.profile.rows_max = 30;
+    env.profile.jobs = 8;
+    wait_idle();
+    if (env.max_beats != MaxBeats) begin
+      env.report($sformatf("peak of %0d beats outstanding, expected %0d", env.max_beats, MaxBeats));
+    end
+    end_case(errors_before);
+
+    // Every tag in use, several times round
+    errors_before = env.errors;
+    start_case("tag wrap");
+    env.profile.latency_min = 300;
+    env.profile.latency_max = 400;
+    env.profile.beats_max = 4;
+    env.profile.split_percent = 0;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 2;
+    env.profile.rows_min = 30;
+    env.profile.rows_max = 40;
+    env.profile.jobs = 12;
+    env.profile.rel_rate = 90;
+    wait_idle();
+    if (env.max_reads != MaxReads || env.ar_count <= 2 * MaxReads) begin
+      env.report($sformatf(
+                 "peak of %0d reads outstanding and %0d reads, expected %0d and over %0d",
+                 env.max_reads,
+                 env.ar_count,
+                 MaxReads,
+                 2 * MaxReads
+                 ));
+    end
+    end_case(errors_before);
+
+    // Heavy backpressure on release
+    errors_before = env.errors;
+    start_case("release backpressure");
+    env.profile.latency_max = 20;
+    env.profile.rel_rate = 10;
+    env.profile.jobs = 20;
+    wait_idle();
+    end_case(errors_before);
+
+    // Returned data and tokens leave one per cycle
+    errors_before = env.errors;
+    start_case("release without bubbles");
+    env.profile.latency_max = 20;
+    env.profile.rel_rate = 0;
+    env.profile.split_percent = 50;
+    env.profile.beats_max = 6;
+    env.profile.bags_max = 3;
+    env.profile.rows_max = 4;
+    env.profile.jobs = 5;
+    while (env.stimulus.jobs_made < env.profile.jobs || env.stimulus.pending.size() != 0
+           || u_if.req_valid || !env.all_returned()) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    env.force_rel_ready = 1'b1;
+    cycles = 0;
+    gaps = 0;
+    while (env.expected.size() != 0 && cycles < 2000) begin
+      if (!u_if.rel_valid) begin
+        gaps++;
+        $display("[tb_rob] no release in cycle %0d, %0d entries left", env.cycle,
+                 env.expected.size());
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    $display("[tb_rob] %0d entries released in %0d cycles with %0d gaps", env.rel_count, cycles,
+             gaps);
+    if (gaps != 0) begin
+      env.report($sformatf("%0d cycles without a release while returned data waited", gaps));
+    end
+    wait_idle();
+    end_case(errors_before);
+
+    // One read issued and one beat returned per cycle
+    errors_before = env.errors;
+    start_case("single-beat rate");
+    env.profile.latency_min = 8;
+    env.profile.latency_max = 8;
+    env.profile.beats_min = 1;
+    env.profile.beats_max = 1;
+    env.profile.split_percent = 0;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 1;
+    env.profile.rows_min = 300;
+    env.profile.rows_max = 400;
+    env.profile.jobs = 3;
+    wait_idle();
+    expect_ratio("reads issued", env.ar_count, env.first_ar, env.last_ar, 95);
+    expect_ratio("beats returned", env.r_beats, env.first_r, env.last_r, 95);
+    end_case(errors_before);
+
+    errors_before = env.errors;
+    start_case("row rate");
+    env.profile.latency_min = 150;
+    env.profile.latency_max = 300;
+    env.profile.beats_max = 4;
+    env.profile.split_percent = 0;
+    env.profile.bags_min = 2;
+    env.profile.bags_max = 4;
+    env.profile.rows_min = 60;
+    env.profile.rows_max = 100;
+    env.profile.jobs = 6;
+    wait_idle();
+    expect_ratio("beats returned", env.r_beats, env.first_r, env.last_r, 90);
+    expect_ratio("entries released", env.rel_count, env.first_rel, env.last_rel, 90);
+    end_case(errors_before);
+
+    // Reset with every tag outstanding, then a request in the first cycle
+    errors_before = env.errors;
+    start_case("reset with 128 reads outstanding");
+    env.profile.latency_min = 5000;
+    env.profile.latency_max = 5000;
+    env.profile.beats_max = 4;
+    env.profile.split_percent = 0;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 1;
+    env.profile.rows_min = 200;
+    env.profile.rows_max = 200;
+    env.profile.jobs = 1;
+    cycles = 0;
+    while (env.reads_outstanding < MaxReads && cycles < 5000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    $display("[tb_rob] %0d reads outstanding at reset", env.reads_outstanding);
+    if (env.reads_outstanding != MaxReads) begin
+      env.report($sformatf("only %0d reads outstanding before reset", env.reads_outstanding));
+    end
+    apply_reset();
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 100;
+    env.profile.rows_min = 0;
+    env.profile.rows_max = 10;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 3;
+    env.profile.jobs = 10;
+    env.stimulus.jobs_made = 0;
+    @(posedge clk);
+    if (!u_if.req_valid) begin
+      env.report("no request in the first cycle after reset");
+    end
+    wait_idle();
+    end_case(errors_before);
+
+    // Counterexample MEMORY_RESET of the reorder buffer model: a one-beat
+    // read is outstanding at reset, and memory is reset with the engine
+    errors_before = env.errors;
+    start_case("one-beat read across reset");
+    env.profile.latency_min = 40;
+    env.profile.latency_max = 40;
+    env.profile.beats_min = 1;
+    env.profile.beats_max = 1;
+    env.profile.split_percent = 0;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 1;
+    env.profile.rows_min = 1;
+    env.profile.rows_max = 1;
+    env.profile.jobs = 1;
+    cycles = 0;
+    while (env.reads_issued == 0 && cycles < 100) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (5) @(negedge clk);
+    if (env.reads_outstanding != 1) begin
+      env.report($sformatf("%0d reads outstanding before reset, expected 1", env.reads_outstanding
+                 ));
+    end
+    apply_reset();
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 4;
+    env.stimulus.jobs_made  = 0;
+    @(posedge clk);
+    if (!u_if.req_valid) begin
+      env.report("no request in the first cycle after reset");
+    end
+    wait_idle();
+    end_case(errors_before);
+
+    $display("[tb_rob] %0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("[tb_rob] %0d cases failed", failed);
+    end
+    $finish;
+  end
+
+endmodule

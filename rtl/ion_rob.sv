@@ -1,0 +1,517 @@
+// Read tracker and reorder buffer
+
+module ion_rob
+  import ion_pkg::*;
+#(
+    parameter ion_cfg_t Cfg = IonCfgS
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        req_valid_i,
+    output logic                        req_ready_o,
+    input  ion_row_req_t                req_i,
+    output logic                        row_ar_valid_o,
+    input  logic                        row_ar_ready_i,
+    output ion_rd_req_t                 row_ar_o,
+    input  logic                        row_r_valid_i,
+    input  ion_rd_rsp_t                 row_r_i,
+    output logic                        rel_valid_o,
+    input  logic                        rel_ready_i,
+    output ion_rel_t                    rel_o,
+    output logic                        drop_valid_o,
+    output logic         [JobWidth-1:0] drop_slot_o
+);
+
+  localparam int unsigned Tags = Cfg.num_tags;
+  localparam int unsigned Ids = Cfg.num_row_ids;
+  localparam int unsigned Beats = Cfg.buf_beats;
+  localparam int unsigned QueueDepth = Cfg.release_depth;
+  localparam int unsigned ReadsPerId = Tags / Ids;
+  localparam int unsigned IdIndexWidth = idx_width(Ids);
+  localparam int unsigned LaneWidth = idx_width(ReadsPerId);
+  localparam int unsigned SlotWidth = BufAddrWidth;
+  localparam int unsigned QueueAddrWidth = idx_width(QueueDepth);
+  localparam int unsigned TagCountWidth = idx_width(Tags + 1);
+  localparam int unsigned BeatCountFreeWidth = idx_width(Beats + 1);
+  localparam int unsigned QueueCountWidth = idx_width(QueueDepth + 1);
+  localparam int unsigned ArDepth = 2;
+  localparam int unsigned ArCountWidth = idx_width(ArDepth + 1);
+
+  // Entries read ahead of release, enough to cover the queue read latency
+  localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned PrefetchCountWidth = idx_width(PrefetchDepth + 1);
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [IdIndexWidth-1:0] id_index_t;
+  typedef logic [LaneWidth-1:0] lane_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [RowBeatWidth-1:0] beat_t;
+  typedef logic [QueueAddrWidth-1:0] queue_addr_t;
+  typedef logic [TagCountWidth-1:0] tag_count_t;
+  typedef logic [BeatCountFreeWidth-1:0] beat_count_t;
+  typedef logic [QueueCountWidth-1:0] queue_count_t;
+
+  // Release queue entry, in issue order
+  typedef struct packed {
+    ion_tok_t tok;
+    tag_t     tag;
+    beat_t    last_beat;
+  } entry_t;
+
+  localparam int unsigned EntryWidth = $bits(entry_t);
+
+  localparam tag_count_t AllTags = tag_count_t'(Tags);
+  localparam beat_count_t AllBeats = beat_count_t'(Beats);
+  localparam queue_count_t AllEntries = queue_count_t'(QueueDepth);
+
+  logic                                  live_q;
+
+  // Issue
+  logic                                  req_is_read;
+  logic                                  read_fits;
+  logic                                  take;
+  logic                                  issue;
+  beat_t                                 req_last_beat;
+  tag_t                                  next_tag_q;
+  slot_t                                 write_slot_q;
+  queue_addr_t                           queue_write_q;
+  tag_count_t                            free_tags_q;
+  beat_count_t                           free_beats_q;
+  queue_count_t                          free_entries_q;
+  entry_t                                queue_write_entry;
+  logic                                  ar_in_ready;
+  ion_rd_req_t                           ar_in;
+
+  // Per-tag state
+  slot_t                                 tag_base_q         [Tags];
+  beat_t                                 tag_last_beat_q    [Tags];
+  logic         [              Tags-1:0] tag_done_q;
+  logic         [              Tags-1:0] tag_err_q;
+
+  // Return
+  id_index_t                             r_id;
+  lane_t                                 lane_q             [ Ids];
+  beat_t                                 beat_q             [ Ids];
+  tag_t                                  r_tag;
+  beat_t                                 r_beat;
+  slot_t                                 r_slot;
+  logic                                  r_last;
+  logic                                  r_err;
+
+  // Release queue and its read-ahead
+  queue_addr_t                           queue_read_q;
+  logic                                  queue_read;
+  logic                                  queue_data_valid_q;
+  logic         [        EntryWidth-1:0] queue_read_data;
+  logic                                  head_valid;
+  entry_t                                head;
+  logic                                  head_pop;
+  logic         [PrefetchCountWidth-1:0] prefetch_count;
+  logic                                  prefetch_in_ready;
+
+  // Release
+  logic                                  head_is_read;
+  logic                                  out_free;
+  logic                                  release_go;
+  logic                                  release_read;
+  logic                                  release_last;
+  logic                                  tag_freed;
+  beat_count_t                           beats_freed;
+  beat_t                                 release_beat_q;
+  slot_t                                 release_slot_q;
+  logic                                  out_valid_q;
+  ion_tok_t                              out_tok_q;
+  beat_t                                 out_beat_q;
+  logic                                  out_err_q;
+  logic                                  out_frees_q;
+  tag_t                                  out_tag_q;
+  beat_count_t                           out_size_q;
+  logic         [         DataWidth-1:0] buffer_read_data;
+  logic                                  drop_valid_q;
+  logic         [          JobWidth-1:0] drop_slot_q;
+
+  // The fill levels of the AR register and the read-ahead are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [      ArCountWidth-1:0] ar_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Leave reset one cycle before taking requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Admit a request
+  // A read needs a free tag, every one of its beats free in the buffer and
+  // room in the AR register. Every request, token or read, needs a release
+  // queue entry. All of these are counted from registers, so a tag or beat
+  // that release frees is reused in the next cycle at the earliest.
+  assign req_is_read = (req_i.tok.kind == TokRow);
+  assign req_last_beat = beat_t'(req_i.beats - BeatCountWidth'(1));
+  assign read_fits = (free_tags_q != '0) && (free_beats_q >= beat_count_t'(req_i.beats))
+                     && ar_in_ready;
+  assign req_ready_o = live_q && (free_entries_q != '0) && (!req_is_read || read_fits);
+  assign take = req_valid_i && req_ready_o;
+  assign issue = take && req_is_read;
+
+  // Issue the read
+  assign ar_in.id = IdWidth'(next_tag_q[IdIndexWidth-1:0]);
+  assign ar_in.addr = req_i.addr;
+  assign ar_in.len = 8'(req_last_beat);
+
+  ion_fifo #(
+      .data_t(ion_rd_req_t),
+      .Depth (ArDepth)
+  ) u_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_in),
+      .out_valid(row_ar_valid_o),
+      .out_ready(row_ar_ready_i),
+      .out_data (row_ar_o),
+      .count    (ar_count)
+  );
+
+  // Allocate tags, buffer beats and queue entries in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tag_q     <= '0;
+      write_slot_q   <= '0;
+      queue_write_q  <= '0;
+      free_tags_q    <= AllTags;
+      free_beats_q   <= AllBeats;
+      free_entries_q <= AllEntries;
+    end else begin
+      if (issue) begin
+        next_tag_q   <= next_tag_q + tag_t'(1);
+        write_slot_q <= write_slot_q + slot_t'(req_i.beats);
+      end
+      if (take) begin
+        queue_write_q <= queue_write_q + queue_addr_t'(1);
+      end
+      free_tags_q <= free_tags_q - tag_count_t'(issue) + tag_count_t'(tag_freed);
+      free_beats_q <= free_beats_q - (issue ? beat_count_t'(req_i.beats) : '0)
+                      + (tag_freed ? beats_freed : '0);
+      free_entries_q <= free_entries_q - queue_count_t'(take) + queue_count_t'(queue_read);
+    end
+  end
+
+  // Record the buffer base and length of each tag
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      tag_base_q[next_tag_q]      <= write_slot_q;
+      tag_last_beat_q[next_tag_q] <= req_last_beat;
+    end
+  end
+
+  // Find the tag and beat of a returning beat
+  // Tag t uses ID t mod 16, so the oldest outstanding tag of an ID is its
+  // lane counter above the ID bits.
+  assign r_id   = row_r_i.id[IdIndexWidth-1:0];
+  assign r_tag  = {lane_q[r_id], r_id};
+  assign r_beat = beat_q[r_id];
+  assign r_slot = tag_base_q[r_tag] + slot_t'(r_beat);
+  assign r_last = (r_beat == tag_last_beat_q[r_tag]);
+  assign r_err  = (row_r_i.resp == RespSlvErr) || (row_r_i.resp == RespDecErr);
+
+  // Advance the per-ID counters
+  // The lane moves on at the last beat, which the tracked length decides.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned id = 0; id < Ids; id++) begin
+        lane_q[id] <= '0;
+        beat_q[id] <= '0;
+      end
+    end else if (row_r_valid_i) begin
+      if (r_last) begin
+        lane_q[r_id] <= lane_q[r_id] + lane_t'(1);
+        beat_q[r_id] <= '0;
+      end else begin
+        beat_q[r_id] <= beat_q[r_id] + beat_t'(1);
+      end
+    end
+  end
+
+  // Mark reads complete and failed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_done_q <= '0;
+      tag_err_q  <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        if (issue && (next_tag_q == tag_t'(tag))) begin
+          tag_done_q[tag] <= 1'b0;
+          tag_err_q[tag]  <= 1'b0;
+        end else if (row_r_valid_i && (r_tag == tag_t'(tag))) begin
+          if (r_last) begin
+            tag_done_q[tag] <= 1'b1;
+          end
+          if (r_err) begin
+            tag_err_q[tag] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Data buffer
+  ion_ram_1r1w #(
+      .Depth(Beats),
+      .Width(DataWidth)
+  ) u_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (row_r_valid_i),
+      .wr_addr(r_slot),
+      .wr_data(row_r_i.data),
+      .rd_en  (release_read),
+      .rd_addr(release_slot_q),
+      .rd_data(buffer_read_data)
+  );
+
+  // Release queue
+  assign queue_write_entry.tok       = req_i.tok;
+  assign queue_write_entry.tag       = next_tag_q;
+  assign queue_write_entry.last_beat = req_last_beat;
+
+  ion_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width(EntryWidth)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (take),
+      .wr_addr(queue_write_q),
+      .wr_data(queue_write_entry),
+      .rd_en  (queue_read),
+      .rd_addr(queue_read_q),
+      .rd_data(queue_read_data)
+  );
+
+  // Read the queue ahead of release
+  // A read is started only while the read-ahead has room for it and for the
+  // read already under way, so the read-ahead never refuses queue data.
+  assign queue_read = (free_entries_q != AllEntries)
+                      && (PrefetchCountWidth'(queue_data_valid_q) + prefetch_count
+                          < PrefetchCountWidth'(PrefetchDepth));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_read_q       <= '0;
+      queue_data_valid_q <= 1'b0;
+    end else begin
+      queue_data_valid_q <= queue_read;
+      if (queue_read) begin
+        queue_read_q <= queue_read_q + queue_addr_t'(1);
+      end
+    end
+  end
+
+  ion_fifo #(
+      .data_t(entry_t),
+      .Depth (PrefetchDepth)
+  ) u_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_data_valid_q),
+      .in_ready (prefetch_in_ready),
+      .in_data  (entry_t'(queue_read_data)),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (prefetch_count)
+  );
+
+  // Release the head entry
+  // A token leaves at once. A read leaves one beat per cycle once its last
+  // beat has been written, which the done flag records a cycle later.
+  assign head_is_read = (head.tok.kind == TokRow);
+  assign out_free     = !out_valid_q || rel_ready_i;
+  assign release_go   = out_free && head_valid && (!head_is_read || tag_done_q[head.tag]);
+  assign release_read = release_go && head_is_read;
+  assign release_last = !head_is_read || (release_beat_q == head.last_beat);
+  assign head_pop     = release_go && release_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_beat_q <= '0;
+      release_slot_q <= '0;
+    end else if (release_read) begin
+      release_beat_q <= release_last ? '0 : release_beat_q + beat_t'(1);
+      release_slot_q <= release_slot_q + slot_t'(1);
+    end
+  end
+
+  // Hold the released entry beside the buffer output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_tok_q   <= '0;
+      out_beat_q  <= '0;
+      out_err_q   <= 1'b0;
+      out_frees_q <= 1'b0;
+      out_tag_q   <= '0;
+      out_size_q  <= '0;
+    end else if (out_free) begin
+      out_valid_q <= release_go;
+      if (release_go) begin
+        out_tok_q   <= head.tok;
+        out_beat_q  <= head.tok.beat_base + release_beat_q;
+        out_err_q   <= head_is_read && tag_err_q[head.tag];
+        out_frees_q <= release_read && release_last;
+        out_tag_q   <= head.tag;
+        out_size_q  <= beat_count_t'(head.last_beat) + beat_count_t'(1);
+      end
+    end
+  end
+
+  // Free the tag and its beats once the last beat is taken
+  assign tag_freed   = rel_valid_o && rel_ready_i && out_frees_q;
+  assign beats_freed = out_size_q;
+
+  assign rel_valid_o = out_valid_q;
+  assign rel_o.data  = buffer_read_data;
+  assign rel_o.beat  = out_beat_q;
+  assign rel_o.err   = out_err_q;
+  assign rel_o.tok   = out_tok_q;
+
+  // Drop the version hold after a job end leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+      drop_slot_q  <= '0;
+    end else begin
+      drop_valid_q <= rel_valid_o && rel_ready_i && (out_tok_q.kind == TokJobEnd);
+      drop_slot_q  <= out_tok_q.job;
+    end
+  end
+
+  assign drop_valid_o = drop_valid_q;
+  assign drop_slot_o  = drop_slot_q;
+
+  // Assertions
+
+  // Configuration the structs were sized for
+  if (Tags != NumTags || Ids != NumRowIds || Beats != BufBeats || Tags % Ids != 0
+      || Cfg.num_jobs != NumJobs) begin : gen_cfg_check
+    $error("ion_rob: configuration does not match the package widths");
+  end
+
+  // Shadow state, for checks only
+  logic  [ Tags-1:0] tag_live_q;
+  logic  [Beats-1:0] slot_written_q;
+  tag_t              release_tag_q;
+  slot_t             r_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_live_q     <= '0;
+      slot_written_q <= '0;
+      release_tag_q  <= '0;
+    end else begin
+      if (issue) begin
+        tag_live_q[next_tag_q] <= 1'b1;
+      end
+      if (tag_freed) begin
+        tag_live_q[out_tag_q] <= 1'b0;
+      end
+      if (release_read && release_last) begin
+        release_tag_q <= release_tag_q + tag_t'(1);
+      end
+      if (row_r_valid_i) begin
+        slot_written_q[r_slot] <= 1'b1;
+      end
+      if (release_read) begin
+        slot_written_q[release_slot_q] <= 1'b0;
+      end
+    end
+  end
+
+  assign r_offset = write_slot_q - r_slot - slot_t'(1);
+
+  // Tags retire once, in issue order
+  ion_rob_issue_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !tag_live_q[next_tag_q])
+  else $error("ion_rob: tag %0d issued while outstanding", next_tag_q);
+
+  ion_rob_retire_live_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_freed |-> tag_live_q[out_tag_q])
+  else $error("ion_rob: tag %0d retired while not outstanding", out_tag_q);
+
+  ion_rob_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) release_read |-> head.tag == release_tag_q)
+  else $error("ion_rob: tag %0d released, expected tag %0d", head.tag, release_tag_q);
+
+  ion_rob_release_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_read |-> tag_done_q[head.tag] && slot_written_q[release_slot_q])
+  else $error("ion_rob: beat of tag %0d released before it returned", head.tag);
+
+  // Returning beats land in their own reserved slots
+  ion_rob_r_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_r_valid_i |-> row_r_i.id < IdWidth'(Ids) && tag_live_q[r_tag] && !tag_done_q[r_tag])
+  else $error("ion_rob: beat on ID %0d with no outstanding tag", row_r_i.id);
+
+  ion_rob_r_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_r_valid_i |-> beat_count_t'(r_offset) < AllBeats - free_beats_q)
+  else $error("ion_rob: beat of tag %0d lands in unreserved slot %0d", r_tag, r_slot);
+
+  ion_rob_r_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) row_r_valid_i |-> !slot_written_q[r_slot])
+  else $error("ion_rob: beat of tag %0d overwrites slot %0d before release", r_tag, r_slot);
+
+  ion_rob_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n) row_r_valid_i |-> row_r_i.last == r_last)
+  else $error("ion_rob: RLAST of tag %0d disagrees with its length", r_tag);
+
+  // Requests are well formed
+  ion_rob_req_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_i && req_is_read |->
+    req_i.beats != '0 && req_i.beats <= BeatCountWidth'(MaxRowBeats))
+  else $error("ion_rob: read of %0d beats", req_i.beats);
+
+  ion_rob_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ))
+  else $error("ion_rob: request changed before it was taken");
+
+  // Outputs hold until taken
+  ion_rob_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_ar_valid_o && !row_ar_ready_i |=> row_ar_valid_o && $stable(
+      row_ar_o
+  ))
+  else $error("ion_rob: AR changed before it was taken");
+
+  ion_rob_rel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(
+      rel_o
+  ))
+  else $error("ion_rob: release changed before it was taken");
+
+  // Counters stay in range
+  ion_rob_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_tags_q <= AllTags && free_beats_q <= AllBeats && free_entries_q <= AllEntries)
+  else $error("ion_rob: free count out of range");
+
+  ion_rob_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_data_valid_q |-> prefetch_in_ready)
+  else $error("ion_rob: read-ahead full when queue data arrived");
+
+  ion_rob_ready_after_reset :
+  assert property (@(posedge clk) !live_q |-> !req_ready_o)
+  else $error("ion_rob: ready before the first cycle out of reset");
+
+endmodule
