@@ -623,9 +623,14 @@ and it updates ``(s, c)`` with the Kahan step:
    ``s = NaN`` and ``c = +0``.
 #. Otherwise, if ``s`` is infinite, the pair is unchanged.
 #. Otherwise, if ``p`` is infinite, then ``s = p`` and ``c = +0``.
-#. Otherwise ``y = sub(p, c)`` and ``t = add(s, y)``. If ``t`` is infinite,
+#. Otherwise ``y = add(p, c)`` and ``t = add(s, y)``. If ``t`` is infinite,
    then ``s = t`` and ``c = +0``. Otherwise ``z = sub(t, s)``,
-   ``c = sub(z, y)`` and ``s = t``.
+   ``c = sub(y, z)`` and ``s = t``.
+
+The compensation ``c`` is the part of the exact sum that ``s`` lacks, with the
+same sign convention as the error of a merge node, so the value of a pair is
+``s + c``. This is Kahan's update with the compensation negated, and it gives
+the same sums.
 
 In max mode a row initializes with ``s = p``. It updates ``s`` to the canonical
 NaN if ``s`` or ``p`` is a NaN, and otherwise to ``max(s, p)``, which is ``p``

@@ -137,7 +137,7 @@ module ion_accum_lane
     op_product <= product;
   end
 
-  // Compute y = p - c
+  // Compute y = p + c
   logic        y_valid;
   fp_t         y_sum;
   early_side_t y_side;
@@ -149,7 +149,7 @@ module ion_accum_lane
       .rst_n    (rst_n),
       .in_valid (op_valid),
       .a        (op_product),
-      .b        (op.keep ^ SignBit),
+      .b        (op.keep),
       .in_side  (op),
       .out_valid(y_valid),
       .sum      (y_sum),
@@ -209,7 +209,7 @@ module ion_accum_lane
       .out_side (z_side)
   );
 
-  // Compute c = z - y
+  // Compute c = y - z
   logic       c_valid;
   fp_t        c_sum;
   late_side_t c_side;
@@ -220,8 +220,8 @@ module ion_accum_lane
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (z_valid),
-      .a        (z_sum),
-      .b        (z_side.keep ^ SignBit),
+      .a        (z_side.keep),
+      .b        (z_sum ^ SignBit),
       .in_side  (z_side),
       .out_valid(c_valid),
       .sum      (c_sum),
