@@ -1,0 +1,183 @@
+// Reference model checks
+
+module tb_ion_ref;
+
+  import ion_ref_pkg::*;
+
+  ion_ref_model model;
+  int passed;
+  int failed;
+
+  // Compare one value
+  function automatic void expect_word(string name, logic [31:0] got, logic [31:0] want);
+    if (got === want) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: got 0x%08h, expected 0x%08h", name, got, want);
+    end
+  endfunction
+
+  // Pool a bag of rows whose elements are all the same value
+  function automatic logic [31:0] pool_flat(int mode, logic [15:0] values[$],
+                                            logic [15:0] weights[$]);
+    logic [15:0] rows[$][$];
+    logic [31:0] result[$];
+    foreach (values[i]) begin
+      logic [15:0] row[$];
+      for (int e = 0; e < 64; e++) row.push_back(values[i]);
+      rows.push_back(row);
+    end
+    model.pool_bag(mode, 64, rows, weights, result);
+    for (int e = 1; e < 64; e++) begin
+      if (result[e] !== result[0]) begin
+        failed++;
+        $error("element %0d differs from element 0", e);
+      end
+    end
+    return result[0];
+  endfunction
+
+  // Build a small job in memory and evaluate it
+  function automatic ion_job_expect run_job(ion_mem mem, ion_err_map errs, ion_version v,
+                                            int mode, logic [31:0] offsets[$],
+                                            logic [31:0] indices[$], int unsigned num_indices);
+    ion_job_desc d;
+    d = new();
+    d.table_id = v.table_id;
+    d.mode = mode;
+    d.fmt = 0;
+    d.num_bags = offsets.size() - 1;
+    d.offsets_addr = 48'h1000;
+    d.index_addr = 48'h2000;
+    d.weight_addr = 48'h3000;
+    d.out_addr = 48'h10_0000;
+    d.out_stride = 4 * v.dim;
+    d.num_indices = num_indices;
+    d.cookie = 32'hC0DE_0001;
+    foreach (offsets[i]) mem.write32(d.offsets_addr + 4 * i, offsets[i]);
+    foreach (indices[i]) begin
+      mem.write32(d.index_addr + 4 * i, indices[i]);
+      mem.write16(d.weight_addr + 2 * i, 16'h3F80);
+    end
+    d.store(mem, 48'h400, 32'h0);
+    return model.eval_job(mem, errs, 2, 5, 48'h400, 48'h800, v);
+  endfunction
+
+  initial begin
+    logic [15:0] none[$];
+    ion_mem mem;
+    ion_err_map errs;
+    ion_version v;
+    ion_job_expect x;
+    logic [31:0] row_value;
+
+    model = new();
+
+    // Check bag arithmetic on hand-computed cases
+    $display("checking pool_bag");
+    expect_word("sum 1+1+1", pool_flat(0, '{16'h3F80, 16'h3F80, 16'h3F80}, none), 32'h4040_0000);
+    expect_word("empty bag", pool_flat(0, none, none), 32'h0);
+    expect_word("empty max bag", pool_flat(2, none, none), 32'h0);
+    expect_word("opposite large values",
+                pool_flat(0, '{16'h7180, 16'hF180, 16'h3F80}, none), 32'h3F80_0000);
+    expect_word("kahan compensation through the tree",
+                pool_flat(0, '{16'h3F80, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0,
+                               16'h3380}, none), 32'h3F80_0000);
+    expect_word("single -0 passes as +0", pool_flat(0, '{16'h8000}, none), 32'h0);
+    expect_word("two -0 give +0", pool_flat(0, '{16'h8000, 16'h8000}, none), 32'h0);
+    expect_word("lone infinity", pool_flat(0, '{16'h7F80, 16'h3F80}, none), 32'h7F80_0000);
+    expect_word("opposite infinities", pool_flat(0, '{16'h7F80, 16'hFF80}, none), CanonNan);
+    expect_word("overflow in a node", pool_flat(0, '{16'h7F7F, 16'h7F7F}, none), 32'h7F80_0000);
+    expect_word("nan input", pool_flat(0, '{16'h3F80, 16'h7F81}, none), CanonNan);
+    expect_word("weighted", pool_flat(1, '{16'h4040, 16'h4000}, '{16'h3F00, 16'hBF80}),
+                32'hBF00_0000);
+    expect_word("max signed zeros", pool_flat(2, '{16'h8000, 16'h0000}, none), 32'h0);
+    expect_word("max negatives", pool_flat(2, '{16'hBF80, 16'hC000}, none), 32'hBF80_0000);
+    expect_word("max nan", pool_flat(2, '{16'hBF80, 16'hFFC1, 16'h4000}, none), CanonNan);
+    expect_word("max keeps -0", pool_flat(2, '{16'h8000}, none), 32'h8000_0000);
+    expect_word("bf16 tie to even", model.format(1, 32'h3F80_8000), 32'h3F80);
+    expect_word("bf16 nan", model.format(1, 32'hFFC0_0001), 32'h7FC0);
+    expect_word("fp32 as is", model.format(0, 32'h3F80_8000), 32'h3F80_8000);
+
+    // Check job rules on small jobs
+    $display("checking eval_job");
+    mem = new();
+    errs = new();
+    v = new();
+    v.table_id = 3;
+    v.gen = 1;
+    v.valid = 1;
+    v.base = 48'h20_0000;
+    v.rows = 10;
+    v.stride = 128;
+    v.dim = 64;
+    row_value = 0;
+    for (int r = 0; r < 10; r++) begin
+      for (int k = 0; k < 4; k++) begin
+        beat_t beat;
+        for (int e = 0; e < 16; e++) beat[e*16+:16] = 16'h3F80 + 16'(r << 7);
+        mem.write_beat(v.base + r * 128 + k * 32, beat);
+      end
+    end
+
+    x = run_job(mem, errs, v, 0, '{32'd7, 32'd9, 32'd9, 32'd10}, '{0, 1, 2}, 3);
+    expect_word("good job status", x.status, 0);
+    expect_word("good job first_bad_bag", x.first_bad_bag, 32'hFFFF_FFFF);
+    expect_word("good job cookie", x.cookie, 32'hC0DE_0001);
+    expect_word("bag 0 is 1+2", x.data[0][0], 32'h4040_0000);
+    expect_word("bag 1 empty", x.data[1][5], 32'h0);
+    expect_word("bag 2 is 4", x.data[2][63], 32'h4080_0000);
+    expect_word("bag 0 reads row 1", x.bag_row_addr[0][1], v.base + 128);
+    expect_word("bag 0 must read row 1", x.bag_row_req[0][1], 1);
+
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd1, 32'd3}, '{0, 10, 2}, 3);
+    expect_word("index range status", x.status, 32'h1);
+    expect_word("index range first_bad_bag", x.first_bad_bag, 1);
+    expect_word("poisoned bag", x.data[1][0], CanonNan);
+    expect_word("poisoned bag reads are optional", x.bag_row_req[1][0], 0);
+    expect_word("no read of the bad index", x.bag_row_addr[1].size(), 1);
+
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd2, 32'd1, 32'd3}, '{0, 1, 2}, 3);
+    expect_word("decreasing offset", x.status, 32'h4);
+    expect_word("decreasing offset writes bag 0 only", {31'(x.written[1]), x.written[0]}, 1);
+
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd2, 32'd4}, '{0, 1, 2, 3}, 3);
+    expect_word("offset past index count", x.status, 32'h4);
+
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4097}, '{0}, 5000);
+    expect_word("long bag", x.status, 32'h2);
+    expect_word("long bag poisoned", x.data[0][0], CanonNan);
+
+    errs.add(KindMeta, 48'h2000, 48'h2020, 2'b10);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd0, 32'd2}, '{0, 1}, 2);
+    expect_word("index read error", x.status, 32'h10);
+    expect_word("empty bag before the error is written", x.written[0], 1);
+    expect_word("bag in progress is discarded", x.written[1], 0);
+    errs.clear();
+
+    errs.add(KindRow, v.base + 128 + 64, v.base + 128 + 96, 2'b11);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd1, 32'd2}, '{0, 1}, 2);
+    expect_word("row read error", x.status, 32'h8);
+    expect_word("row read error poisons bag 1", x.data[1][0], CanonNan);
+    expect_word("row read error first_bad_bag", x.first_bad_bag, 1);
+    errs.clear();
+
+    errs.add(KindDesc, 48'h420, 48'h440, 2'b10);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd1}, '{0}, 1);
+    expect_word("descriptor read error", x.status, 32'h20);
+    expect_word("descriptor read error cookie", x.cookie, 0);
+    errs.clear();
+
+    v.valid = 0;
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd1}, '{0}, 1);
+    expect_word("invalid table", x.status, 32'h100);
+    v.valid = 1;
+    x = run_job(mem, errs, v, 3, '{32'd0, 32'd1}, '{0}, 1);
+    expect_word("invalid mode", x.status, 32'h200);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,109 @@
+// Ionia-EMB top-level testbench
+
+module tb_ion_top;
+
+  import ion_pkg::*;
+  import ion_env_pkg::*;
+
+  logic clk;
+  longint unsigned max_cycles;
+
+  ion_sys_if sys (.clk(clk));
+  ion_mem_if mem_if (
+    .clk(clk),
+    .rst_n(sys.rst_n)
+  );
+  ion_reg_if reg_if (
+    .clk(clk),
+    .rst_n(sys.rst_n)
+  );
+
+  ion_top dut (
+    .clk(clk),
+    .rst_n(sys.rst_n),
+    .reg_req_i(reg_if.req),
+    .reg_rsp_o(reg_if.rsp),
+    .mem_req_o(mem_if.req),
+    .mem_rsp_i(mem_if.rsp),
+    .irq_o(reg_if.irq)
+  );
+
+  // Clock and cycle count
+  initial begin
+    clk = 0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) sys.cycle <= sys.cycle + 1;
+
+  // Cycle watchdog, separate from any wall-clock limit
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20_000_000;
+  end
+
+  always @(posedge clk) begin
+    if (sys.cycle > max_cycles) $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+  end
+
+  // Run the test; the memory runs in a process of its own, so a test may end its own threads
+  ion_env env;
+  bit env_built;
+
+  initial begin
+    sys.rst_n = 0;
+    reg_if.req = '0;
+    mem_if.rsp = '0;
+    env = new(sys, mem_if, reg_if);
+    env_built = 1;
+    env.run();
+    $finish;
+  end
+
+  initial begin
+    wait (env_built);
+    env.axi.run();
+  end
+
+  // Handshake rules of the manager port; each antecedent samples rst_n too, because reset
+  // rises just after an edge and disable iff sees its new value at that edge
+  ion_ar_stable :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    mem_if.req.ar_valid && !mem_if.rsp.ar_ready |=> mem_if.req.ar_valid && $stable(mem_if.req.ar))
+  else $error("AR changed before it was accepted");
+
+  ion_aw_stable :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    mem_if.req.aw_valid && !mem_if.rsp.aw_ready |=> mem_if.req.aw_valid && $stable(mem_if.req.aw))
+  else $error("AW changed before it was accepted");
+
+  ion_w_stable :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    mem_if.req.w_valid && !mem_if.rsp.w_ready |=> mem_if.req.w_valid && $stable(mem_if.req.w))
+  else $error("W changed before it was accepted");
+
+  ion_ready_high :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    sys.rst_n |-> mem_if.req.r_ready && mem_if.req.b_ready)
+  else $error("RREADY or BREADY low out of reset");
+
+  // Handshake rules of the register port
+  ion_lite_b_stable :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    reg_if.rsp.b_valid && !reg_if.req.b_ready |=> reg_if.rsp.b_valid && $stable(reg_if.rsp.b_resp))
+  else $error("register B changed before it was accepted");
+
+  ion_lite_r_stable :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    reg_if.rsp.r_valid && !reg_if.req.r_ready |=> reg_if.rsp.r_valid && $stable(reg_if.rsp.r))
+  else $error("register R changed before it was accepted");
+
+  // Every valid and ready output low in reset
+  ion_quiet_in_reset :
+  assert property (@(posedge clk)
+    !sys.rst_n |-> !(mem_if.req.ar_valid || mem_if.req.aw_valid || mem_if.req.w_valid ||
+                     mem_if.req.r_ready || mem_if.req.b_ready || reg_if.rsp.aw_ready ||
+                     reg_if.rsp.w_ready || reg_if.rsp.b_valid || reg_if.rsp.ar_ready ||
+                     reg_if.rsp.r_valid))
+  else $error("a valid or ready output is high in reset");
+
+endmodule

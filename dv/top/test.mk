@@ -1,0 +1,66 @@
+# Top-level tests
+
+TOP_OUT   := $(abspath $(BUILD))/top
+TOP_FILES := dv/top/files.f
+
+TESTS += top-fp-steps top-ref-model top-bfm
+TESTS += top-smoke top-random-1 top-random-2 top-random-clean top-order top-corners
+TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
+TESTS += top-errors top-abort top-util top-cancel
+
+# Binary32 steps against hand-computed cases
+top-fp-steps:
+	@echo "top-fp-steps: building the step checks"
+	@mkdir -p $(TOP_OUT)
+	$(CC) -O2 -std=c11 -Wall -Wextra -o $(TOP_OUT)/ion_fp_check dv/model/ion_fp_check.c dv/model/ion_fp.c
+	$(TOP_OUT)/ion_fp_check
+
+# Reference model and testbench components on their own
+top-ref-model:
+	$(call SIM_RUN,dv/model/ref.f,tb_ion_ref,1,$(TOP_OUT)/ref-model,)
+
+top-bfm:
+	$(call SIM_RUN,dv/top/bfm.f,tb_ion_bfm,1,$(TOP_OUT)/bfm,)
+
+# Tests of the whole block
+top-smoke:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,1,$(TOP_OUT)/smoke,+test=smoke +seed=1 +out=$(TOP_OUT)/smoke)
+
+top-random-1:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,11,$(TOP_OUT)/random-1,+test=random +seed=11 +out=$(TOP_OUT)/random-1,ion_top)
+
+top-random-2:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,23,$(TOP_OUT)/random-2,+test=random +seed=23 +out=$(TOP_OUT)/random-2,ion_top)
+
+top-random-clean:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,5,$(TOP_OUT)/random-clean,+test=random_clean +seed=5 +out=$(TOP_OUT)/random-clean,ion_top)
+
+top-order:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,3,$(TOP_OUT)/order,+test=order +seed=3 +out=$(TOP_OUT)/order,ion_top)
+
+top-corners:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,7,$(TOP_OUT)/corners,+test=corners +seed=7 +out=$(TOP_OUT)/corners)
+
+top-reset-outstanding:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,13,$(TOP_OUT)/reset-outstanding,+test=reset_outstanding +seed=13 +out=$(TOP_OUT)/reset-outstanding,ion_top)
+
+top-reset-mid:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,17,$(TOP_OUT)/reset-mid,+test=reset_mid +seed=17 +out=$(TOP_OUT)/reset-mid,ion_top)
+
+top-commit-between-bags:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,19,$(TOP_OUT)/commit-between-bags,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags)
+
+top-commits:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,29,$(TOP_OUT)/commits,+test=commits +seed=29 +out=$(TOP_OUT)/commits,ion_top)
+
+top-errors:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,31,$(TOP_OUT)/errors,+test=errors +seed=31 +out=$(TOP_OUT)/errors,ion_top)
+
+top-abort:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,37,$(TOP_OUT)/abort,+test=abort +seed=37 +out=$(TOP_OUT)/abort,ion_top)
+
+top-util:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,41,$(TOP_OUT)/util,+test=util +seed=41 +out=$(TOP_OUT)/util)
+
+top-cancel:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,43,$(TOP_OUT)/cancel,+test=cancel +seed=43 +out=$(TOP_OUT)/cancel)
