@@ -723,9 +723,10 @@ version finds the event queue without room, the version keeps its hold, and
 the job's slot stays occupied until there is room. A commit never waits for an
 older version to retire.
 
-A hold that is released in the cycle in which a commit would apply delays
-the commit by one cycle, so that the commit sees every version that is still
-held. Room is counted once: events already reserved by an applied commit count
+A hold that is released while a commit is about to apply takes effect after
+the commit has applied, so the commit sees that version as held and its event
+comes from the release. The commit stays pending for at least a few cycles
+after ``COMMIT`` is written, even for an empty mask. Room is counted once: events already reserved by an applied commit count
 as used for every later request, whether from a commit or from a released
 hold. The queue takes one event per cycle, and the events of an applied commit
 enter it before any released hold's.
