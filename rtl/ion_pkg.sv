@@ -91,7 +91,6 @@ package ion_pkg;
 
   // AXI response codes
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
 
