@@ -71,8 +71,10 @@ transaction arrives after reset.
 
 After reset every ring is disabled with all its indices at zero, every table
 has both descriptor slots free and generation zero, the event queue is empty,
-no commit is pending and every interrupt cause is clear. A register access
-presented in the first cycle after ``rst_n`` rises completes normally. The
+no commit is pending and every interrupt cause is clear. The ready outputs of
+both ports, ``RREADY`` and ``BREADY`` included, rise one cycle after ``rst_n``
+rises. A register access presented in the first cycle after ``rst_n`` rises is
+therefore taken one cycle later and completes normally. The
 block has a single reset domain, so there is no partial reset.
 
 Memory formats
@@ -571,8 +573,8 @@ Every burst is INCR with 32-byte beats (``AxSIZE`` 5), starts at a 32-byte
 aligned address, has at most 16 beats and stays inside one 4 KB page.
 ``AxLOCK``, ``AxPROT`` and ``AxQOS`` are zero and ``AxCACHE`` is 0b0010. Every
 write beat has all strobes set, and write data is never interleaved. ``RREADY``
-and ``BREADY`` are high whenever the block is out of reset, because every read
-beat has its buffer space reserved before its read is issued.
+and ``BREADY`` are high from the second cycle after reset on, because every
+read beat has its buffer space reserved before its read is issued.
 
 The engine keeps at most 128 row reads outstanding. Reads of one ID return in
 order as AXI4 requires, and reads of different IDs may return in any order.
