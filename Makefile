@@ -12,7 +12,7 @@ TESTS :=
 include tools/tools.mk
 -include dv/unit/*/test.mk dv/top/test.mk model/model.mk
 
-.PHONY: all ci lint test elab venv clean $(TESTS)
+.PHONY: all ci lint test elab synth mutants venv clean $(TESTS)
 
 all: ci
 
@@ -54,6 +54,16 @@ test: venv
 elab:
 	@echo "elab: build S, top ion_top"
 	$(call ELAB_RUN,rtl/ion_s.f,ion_top,$(BUILD)/elab)
+
+# Synthesize build S at full size and report it against the storage plan
+synth:
+	@echo "synth: build S, top ion_top"
+	@$(call SYNTH_RUN,rtl/ion_s.f,ion_top,syn/ion_top.sdc,$(BUILD)/synth)
+	$(PYTHON3) syn/synth_report.py $(BUILD)/synth/summary.txt
+
+# Run every mutant of the table against its unit's own test
+mutants: venv
+	$(PYTHON3) dv/mutants/run.py --build $(BUILD)/mutants --venv $(VENV)
 
 clean:
 	rm -rf $(BUILD)

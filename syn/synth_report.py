@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Synthesis report of build S against the storage plan."""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+# Arrays of the storage plan that map to register-file tiles: a pattern for
+# the path of the RAM wrapper instance, and the tiles of the plan.
+MACRO_ARRAYS = [
+    ("Reorder data buffer", r"^u_rob\.u_buffer$", 16),
+    ("Partial banks", r"^u_accum\.gen_bank\[[01]\]\.u_bank$", 32),
+    ("Table directory", r"^u_vermgr\.u_directory$", 2),
+    # Tokens take release queue entries of their own, so the queue holds 256
+    # entries rather than one per tag
+    ("Release queue", r"^u_rob\.u_queue$", 4),
+]
+
+# Arrays of the storage plan that stay in flops: a pattern for the register
+# path and the bits expected (None where the plan gives only an estimate).
+FLOP_ARRAYS = [
+    ("Per-tag buffer base", r"^u_rob\.tag_base_q$", 128 * 9),
+    ("Job table", r"^u_ctrl\.u_admit\.jobs_q$", None),
+]
+
+MACRO_CELL = "fakeregfile_128x64"
+PATHS_SHOWN = 10
+
+SCALARS = {
+    "design": str,
+    "period_ps": float,
+    "worst_slack_ps": float,
+    "total_negative_slack_ps": float,
+    "cells": int,
+    "flops": int,
+    "macros": int,
+    "clock_slack_ps": float,
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def register_group(pin):
+    """Name a register or port by its path without bit indexes."""
+    name = re.sub(r"/[A-Za-z0-9_]+$", "", pin)
+    name = re.sub(r"\$.*$", "", name)
+    return re.sub(r"\[[^\]]*\]", "", name)
+
+
+def read_summary(path):
+    summary = {"macro_group": [], "flop_group": [], "path": []}
+    ended = False
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.rstrip("\n").split("\t")
+            key = fields[0]
+            where = f"{path}:{number}"
+            if ended:
+                raise ReportError(f"{where}: text after the end line")
+            try:
+                if key == "end" and len(fields) == 1:
+                    ended = True
+                elif key in SCALARS and len(fields) == 2:
+                    summary[key] = SCALARS[key](fields[1])
+                elif key == "estimate_slack_ps" and len(fields) == 4:
+                    summary[key] = (float(fields[1]), fields[2], fields[3])
+                elif key == "macro_group" and len(fields) == 4:
+                    summary[key].append((fields[1], fields[2], int(fields[3])))
+                elif key == "flop_group" and len(fields) == 3:
+                    summary[key].append((fields[1], int(fields[2])))
+                elif key == "path" and len(fields) == 4:
+                    summary[key].append((float(fields[1]), fields[2], fields[3]))
+                else:
+                    raise ValueError
+            except ValueError:
+                raise ReportError(f"{where}: line not understood: {line.rstrip()}")
+    if not ended:
+        raise ReportError(f"{path}: no end line, the summary is cut short")
+    missing = [key for key in list(SCALARS) + ["estimate_slack_ps"] if key not in summary]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    if not summary["path"]:
+        raise ReportError(f"{path}: no timed setup path")
+    return summary
+
+
+def report_timing(summary, failures):
+    print("Timing")
+    period = summary["period_ps"]
+    print(f"  Clock period {period:.0f} ps ({1e6 / period:.0f} MHz)")
+
+    # The layout estimate decides, since it counts wires, clock tree and repair
+    clock_slack = summary["clock_slack_ps"]
+    slack, start, end = summary["estimate_slack_ps"]
+    print(f"  Slack by the layout estimate: {clock_slack:.1f} ps")
+    print(f"  Worst estimated path: {slack:.1f} ps, {start} -> {end}")
+    if clock_slack < 0:
+        failures.append(f"the clock is missed by {-clock_slack:.1f} ps in the layout estimate")
+    if slack < 0:
+        failures.append(f"estimated path with {slack:.1f} ps: {start} -> {end}")
+
+    # Ideal clocks without repair are pessimistic, so they are listed only
+    worst = summary["worst_slack_ps"]
+    failing = sum(1 for slack, _, _ in summary["path"] if slack < 0)
+    more = "+" if failing == len(summary["path"]) else ""
+    print(f"  Worst slack with ideal clocks, before repair: {worst:.1f} ps, "
+          f"total {summary['total_negative_slack_ps']:.1f} ps, "
+          f"{failing}{more} endpoints below zero")
+
+    # Show the worst endpoint of each pair of register groups
+    worst_paths = {}
+    for slack, start, end in summary["path"]:
+        key = (register_group(start), register_group(end))
+        if key not in worst_paths or slack < worst_paths[key][0]:
+            worst_paths[key] = (slack, start, end)
+    ranked = sorted(worst_paths.values())[:PATHS_SHOWN]
+    print("  Worst setup paths with ideal clocks, one per start and end register:")
+    print(f"  {'slack ps':>9}  startpoint -> endpoint")
+    for slack, start, end in ranked:
+        print(f"  {slack:9.1f}  {start} -> {end}")
+
+
+def report_cells(summary):
+    print("Cells")
+    print(f"  Cells {summary['cells']}, flops {summary['flops']}, macros {summary['macros']}")
+    counts = defaultdict(int)
+    for _, cell, count in summary["macro_group"]:
+        counts[cell] += count
+    for cell, count in sorted(counts.items()):
+        print(f"  Macro {cell}: {count}")
+    units = defaultdict(int)
+    for group, count in summary["flop_group"]:
+        units[group.split(".")[0] if "." in group else "(top)"] += count
+    print("  Flops by unit: " + ", ".join(f"{unit} {count}" for unit, count in sorted(units.items())))
+
+
+def report_storage(summary, failures):
+    print("Storage against the plan")
+    print(f"  {'Array':<26}{'Plan':>14}{'Found':>14}  Result")
+    matched = set()
+    for label, pattern, tiles in MACRO_ARRAYS:
+        groups = [(wrapper, cell, count) for wrapper, cell, count in summary["macro_group"]
+                  if re.search(pattern, wrapper)]
+        matched.update(wrapper for wrapper, _, _ in groups)
+        found = sum(count for _, cell, count in groups if cell == MACRO_CELL)
+        others = [cell for _, cell, _ in groups if cell != MACRO_CELL]
+        result = "ok" if found == tiles and not others else "MISMATCH"
+        if result != "ok":
+            failures.append(f"{label}: {found} tiles where the plan has {tiles}")
+        print(f"  {label:<26}{tiles:>8} tiles{found:>8} tiles  {result}")
+        for wrapper, cell, count in groups:
+            print(f"    {wrapper}: {count} x {cell}")
+    for wrapper, cell, count in summary["macro_group"]:
+        if wrapper not in matched:
+            failures.append(f"macros outside the plan: {wrapper} ({count} x {cell})")
+            print(f"  {'Outside the plan':<26}{0:>8} tiles{count:>8} tiles  MISMATCH ({wrapper})")
+    for label, pattern, bits in FLOP_ARRAYS:
+        found = sum(count for group, count in summary["flop_group"] if re.search(pattern, group))
+        on_macros = [wrapper for wrapper, _, _ in summary["macro_group"] if re.search(pattern, wrapper)]
+        ok = found > 0 and not on_macros and (bits is None or found == bits)
+        plan = f"{bits} flops" if bits is not None else "flops"
+        if not ok:
+            failures.append(f"{label}: {found} flops where the plan has {plan}")
+        print(f"  {label:<26}{plan:>14}{found:>8} flops  {'ok' if ok else 'MISMATCH'}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("summary", help="summary.txt of the synthesis run")
+    parser.add_argument("--timing-only", action="store_true",
+                        help="skip the storage check, for a unit synthesized alone")
+    args = parser.parse_args()
+
+    try:
+        summary = read_summary(args.summary)
+    except (OSError, ReportError) as error:
+        print(f"synth report: FAILED: {error}")
+        return 1
+
+    failures = []
+    print(f"Synthesis report: {summary['design']}")
+    report_timing(summary, failures)
+    report_cells(summary)
+    if not args.timing_only:
+        report_storage(summary, failures)
+    for failure in failures:
+        print(f"synth report: FAILED: {failure}")
+    print(f"synth report: {'failed' if failures else 'passed'}, {len(failures)} failures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
