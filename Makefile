@@ -8,9 +8,10 @@ PYTHON  := $(VENV)/bin/python
 PYTHON_PACKAGES := numpy==2.4.6 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1
 
 TESTS :=
+TESTS_LATE :=
 
 include tools/tools.mk
--include dv/unit/*/test.mk dv/top/test.mk model/model.mk
+-include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk model/model.mk
 
 .PHONY: all ci lint test elab synth mutants venv clean $(TESTS)
 
@@ -32,24 +33,35 @@ lint:
 	@echo "lint: build S, top ion_top"
 	$(call LINT_RUN,rtl/ion_s.f,ion_top,rtl/lint.vlt)
 
-# Run every test, continuing past failures
+# Run every test in parallel, continuing past failures; TESTS_LATE run after
+# TESTS because they read what those wrote
+TEST_JOBS ?= $(shell nproc)
+TEST_LOGS := $(BUILD)/logs
+
 test: venv
 	@if [ -z "$(strip $(TESTS))" ]; then echo "test: no tests are listed"; exit 1; fi
-	@mkdir -p $(BUILD)/logs; \
-	passed=0; failed=0; failed_names=""; \
-	for name in $(TESTS); do \
-		echo "test: $$name"; \
-		{ $(MAKE) --no-print-directory -s $$name 2>&1; echo $$? > $(BUILD)/logs/$$name.status; } \
-			| tee $(BUILD)/logs/$$name.log; \
-		if [ "`cat $(BUILD)/logs/$$name.status`" = 0 ]; then \
+	@rm -rf $(TEST_LOGS) && mkdir -p $(TEST_LOGS)
+	@echo "test: $(words $(TESTS)) tests, then $(words $(TESTS_LATE)) replays, $(TEST_JOBS) at a time"
+	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(foreach name,$(TESTS),$(TEST_LOGS)/$(name).status)
+	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(foreach name,$(TESTS_LATE),$(TEST_LOGS)/$(name).status)
+	@passed=0; failed=0; \
+	for name in $(TESTS) $(TESTS_LATE); do \
+		if [ "`cat $(TEST_LOGS)/$$name.status 2>/dev/null`" = 0 ]; then \
 			passed=$$((passed + 1)); \
 		else \
-			failed=$$((failed + 1)); failed_names="$$failed_names $$name"; \
+			failed=$$((failed + 1)); \
+			echo "test: $$name failed, last lines of $(TEST_LOGS)/$$name.log:"; \
+			tail -n 15 $(TEST_LOGS)/$$name.log 2>/dev/null | sed 's/^/    /'; \
 		fi; \
 	done; \
-	if [ -n "$$failed_names" ]; then echo "test: failed:$$failed_names"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+$(TEST_LOGS)/%.status:
+	@start=`date +%s`; \
+	{ $(MAKE) --no-print-directory -s $* > $(TEST_LOGS)/$*.log 2>&1; echo $$? > $@; }; \
+	if [ "`cat $@`" = 0 ]; then result=passed; else result=FAILED; fi; \
+	echo "test: $* $$result in $$((`date +%s` - start)) s"
 
 elab:
 	@echo "elab: build S, top ion_top"
