@@ -223,7 +223,10 @@ states:
   commit can wait for as long as released holds keep taking entries. The
   model checks only that it can always apply, not how long it waits.
 - The read tracker has no bypass within a cycle. Tags and buffer beats freed
-  by release, and completion by a last beat, are seen in the next cycle.
+  by release are seen in the next cycle, and a read completed by its last beat
+  is released no earlier than the cycle after that beat is written to the
+  buffer. The model leaves the write delay out, because it only adds to the
+  memory latency, which the model lets take any value.
 - A read's beats may wrap past the end of the data buffer. Beat i of a read
   is at (base + i) modulo the buffer size.
 - The release queue holds tokens and reads as entries of its own. When it is

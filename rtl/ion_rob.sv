@@ -98,6 +98,14 @@ module ion_rob
   logic                                  r_last;
   logic                                  r_err;
 
+  // Buffer write stage
+  logic                                  write_valid_q;
+  slot_t                                 write_addr_q;
+  logic         [         DataWidth-1:0] write_data_q;
+  tag_t                                  write_tag_q;
+  logic                                  write_last_q;
+  logic                                  write_err_q;
+
   // Release queue and its read-ahead
   queue_addr_t                           queue_read_q;
   logic                                  queue_read;
@@ -237,7 +245,37 @@ module ion_rob
     end
   end
 
+  // Register the buffer write
+  // The slot lookup behind the returning ID leaves no time for the address
+  // to reach every tile of the buffer in the same cycle, so the write takes
+  // one cycle more.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+      write_addr_q  <= '0;
+      write_tag_q   <= '0;
+      write_last_q  <= 1'b0;
+      write_err_q   <= 1'b0;
+    end else begin
+      write_valid_q <= row_r_valid_i;
+      if (row_r_valid_i) begin
+        write_addr_q <= r_slot;
+        write_tag_q  <= r_tag;
+        write_last_q <= r_last;
+        write_err_q  <= r_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_r_valid_i) begin
+      write_data_q <= row_r_i.data;
+    end
+  end
+
   // Mark reads complete and failed
+  // Both are set from the write stage, so a read is done only once its last
+  // beat is in the buffer, and release reads it a cycle later at the earliest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_done_q <= '0;
@@ -247,11 +285,11 @@ module ion_rob
         if (issue && (next_tag_q == tag_t'(tag))) begin
           tag_done_q[tag] <= 1'b0;
           tag_err_q[tag]  <= 1'b0;
-        end else if (row_r_valid_i && (r_tag == tag_t'(tag))) begin
-          if (r_last) begin
+        end else if (write_valid_q && (write_tag_q == tag_t'(tag))) begin
+          if (write_last_q) begin
             tag_done_q[tag] <= 1'b1;
           end
-          if (r_err) begin
+          if (write_err_q) begin
             tag_err_q[tag] <= 1'b1;
           end
         end
@@ -266,9 +304,9 @@ module ion_rob
   ) u_buffer (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (row_r_valid_i),
-      .wr_addr(r_slot),
-      .wr_data(row_r_i.data),
+      .wr_en  (write_valid_q),
+      .wr_addr(write_addr_q),
+      .wr_data(write_data_q),
       .rd_en  (release_read),
       .rd_addr(release_slot_q),
       .rd_data(buffer_read_data)
@@ -423,8 +461,8 @@ module ion_rob
       if (release_read && release_last) begin
         release_tag_q <= release_tag_q + tag_t'(1);
       end
-      if (row_r_valid_i) begin
-        slot_written_q[r_slot] <= 1'b1;
+      if (write_valid_q) begin
+        slot_written_q[write_addr_q] <= 1'b1;
       end
       if (release_read) begin
         slot_written_q[release_slot_q] <= 1'b0;

@@ -7,6 +7,8 @@ module tb_accum;
   localparam int unsigned PairCount = Partials * MaxRowBeats * Lanes;
   localparam int unsigned ElementWidth = 16;
   localparam int unsigned MaxReports = 20;
+  localparam int unsigned ErrorLimit = 20;
+  localparam int unsigned ProgressLimit = 20_000;
   localparam logic [15:0] Bf16PlusInf = 16'h7F80;
   localparam logic [15:0] Bf16MinusInf = 16'hFF80;
 
@@ -128,6 +130,10 @@ module tb_accum;
     errors++;
     if (errors <= MaxReports) begin
       $error("[tb_accum] cycle %0d: %s", cycle, what);
+    end
+    if (errors > ErrorLimit) begin
+      $display("%0d passed, %0d failed", bags_passed, bags_failed + 1);
+      $fatal(1, "[tb_accum] stopping after %0d errors", errors);
     end
   endtask
 
@@ -403,6 +409,20 @@ module tb_accum;
       end else begin
         bank_waits++;
       end
+    end
+  end
+
+  // Stop a run that makes no progress
+  // Progress is a beat taken, a bag record taken or a bank word read.
+  longint unsigned last_progress;
+
+  always @(posedge clk) begin
+    if (!rst_n || (rel_valid && rel_ready) || (bag_valid && bag_ready) || mrg_rd_en) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > ProgressLimit) begin
+      $display("%0d passed, %0d failed", bags_passed, bags_failed + 1);
+      $fatal(1, "[tb_accum] watchdog: no progress for %0d cycles, %0d beats and %0d records left",
+             ProgressLimit, beats.size(), expected.size());
     end
   end
 
@@ -709,6 +729,39 @@ module tb_accum;
     drain("skipped rows");
   endtask
 
+  // Fill the record queue while the merge side holds bag_ready low
+  // Two bags take both banks, so the job ends of empty jobs behind them fill
+  // the queue, and the next job end must wait in the input register.
+  task automatic phase_record_queue();
+    int unsigned records_before;
+    set_pacing(0, 0, 0, 0);
+    add_bag("queued bag 0", next_job, 0, ModeSum, 64, 12, FlavorNormal, SkipNone, 1'b0);
+    add_bag("queued bag 1", next_job, 1, ModeWeighted, 128, 9, FlavorNormal, SkipNone, 1'b0);
+    add_job_end(next_job);
+    next_job = (next_job + 1) % NumJobs;
+    for (int unsigned index = 0; index < 3; index++) begin
+      add_job_end(next_job);
+      next_job = (next_job + 1) % NumJobs;
+    end
+    add_bag("queued bag 2", next_job, 0, ModeMax, 64, 20, FlavorCancel, SkipNone, 1'b0);
+    add_job_end(next_job);
+    next_job = (next_job + 1) % NumJobs;
+    records_before = expected.size();
+
+    // Hold bag_ready low well past the time the queue takes to fill
+    repeat (3000) @(negedge clk);
+    $display("[tb_accum] record queue: %0d beats and tokens still waiting with bag_ready low",
+             beats.size());
+    if (beats.size() == 0) begin
+      report("record queue: every token was taken while bag_ready was low");
+    end
+    if (expected.size() != records_before) begin
+      report("record queue: a bag record was taken while bag_ready was low");
+    end
+    set_pacing(0, 100, 0, 0);
+    drain("record queue");
+  endtask
+
   // Random jobs of random bags
   task automatic phase_random(input int unsigned jobs);
     int unsigned dims   [3] = '{64, 128, 256};
@@ -837,6 +890,7 @@ module tb_accum;
     phase_back_to_back(256);
     phase_specials();
     phase_skipped_rows();
+    phase_record_queue();
     phase_random(random_jobs);
     phase_reset(64);
     phase_reset(256);

@@ -120,6 +120,16 @@ module tb_ctrl;
     $fatal(1, "[tb_ctrl] timeout");
   end
 
+  // Stop a run once its errors pass a small count
+  localparam int unsigned ErrorLimit = 20;
+
+  always @(posedge clk) begin
+    if (tb_log::errors > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_ctrl] stopping after %0d errors", tb_log::errors);
+    end
+  end
+
   // Register access helpers
   task automatic write_reg(input bit [15:0] addr, input bit [31:0] data,
                            input bit [3:0] strb = 4'hF);

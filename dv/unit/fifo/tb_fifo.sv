@@ -16,6 +16,7 @@ module tb_fifo_check #(
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned PhaseCycles = 300;
+  localparam int unsigned ErrorLimit = 20;
   localparam int unsigned Rates[4] = '{10, 50, 90, 100};
 
   logic                         in_valid;
@@ -52,6 +53,9 @@ module tb_fifo_check #(
     errors++;
     if (errors <= 10) begin
       $error("[tb_fifo depth %0d] cycle %0d: %s", Depth, cycle, what);
+    end
+    if (errors > ErrorLimit) begin
+      $fatal(1, "[tb_fifo depth %0d] stopping after %0d errors", Depth, errors);
     end
   endtask
 

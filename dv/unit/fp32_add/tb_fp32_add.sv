@@ -7,6 +7,7 @@ module tb_fp32_add;
   localparam int ResetRunLength = 16;
   localparam int ProgressStep = 50_000;
   localparam int ReportLimit = 20;
+  localparam int ErrorLimit = 20;
   localparam int BubbleOdds = 32;
 
   typedef logic [31:0] index_t;
@@ -130,6 +131,10 @@ module tb_fp32_add;
     failed++;
     if (failed <= ReportLimit) begin
       $error("%s", message);
+    end
+    if (failed > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "stopping after %0d mismatches", failed);
     end
   endfunction
 

@@ -4,6 +4,7 @@ module tb_memport;
   import ion_pkg::*;
 
   localparam int unsigned TimeoutCycles = 200_000;
+  localparam int unsigned ErrorLimit = 20;
   localparam int unsigned Requesters = 3;
   localparam int unsigned ReqDesc = 0;
   localparam int unsigned ReqMeta = 1;
@@ -135,6 +136,10 @@ module tb_memport;
     errors++;
     if (errors <= 20) begin
       $error("[tb_memport] cycle %0d: %s", cycle, what);
+    end
+    if (errors > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_memport] stopping after %0d errors", errors);
     end
   endfunction
 

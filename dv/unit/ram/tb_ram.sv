@@ -11,6 +11,7 @@ module tb_ram_check #(
 );
 
   localparam int unsigned AddressWidth = $clog2(Depth);
+  localparam int unsigned ErrorLimit = 20;
 
   typedef logic [AddressWidth-1:0] address_t;
   typedef logic [Width-1:0] word_t;
@@ -82,6 +83,9 @@ module tb_ram_check #(
           if (errors <= 10) begin
             $error("[tb_ram %0dx%0d] cycle %0d: read 0x%h, expected 0x%h", Depth, Width, cycle,
                    rd_data, expected);
+          end
+          if (errors > ErrorLimit) begin
+            $fatal(1, "[tb_ram %0dx%0d] stopping after %0d errors", Depth, Width, errors);
           end
         end
       end

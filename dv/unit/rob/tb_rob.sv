@@ -5,6 +5,8 @@ module tb_rob;
   import tb_rob_pkg::*;
 
   localparam int unsigned CaseTimeout = 400_000;
+  localparam int unsigned ErrorLimit = 20;
+  localparam int unsigned ProgressLimit = 20_000;
 
   logic        clk = 1'b0;
   int unsigned passed;
@@ -45,6 +47,27 @@ module tb_rob;
   always @(posedge clk) begin
     if (env != null) begin
       env.sample();
+    end
+  end
+
+  // Stop a run that makes no progress or keeps failing
+  // Progress is any handshake of the unit's four interfaces.
+  int unsigned idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!u_if.rst_n || (u_if.req_valid && u_if.req_ready) || (u_if.ar_valid && u_if.ar_ready)
+        || u_if.r_valid || (u_if.rel_valid && u_if.rel_ready)) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+    if (idle_cycles > ProgressLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_rob] watchdog: no progress for %0d cycles", ProgressLimit);
+    end
+    if (env != null && env.errors > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_rob] stopping after %0d errors", env.errors);
     end
   end
 

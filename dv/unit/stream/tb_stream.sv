@@ -265,6 +265,7 @@ module tb_stream;
   import tb_stream_pkg::*;
 
   localparam int unsigned TimeoutCycles = 400_000;
+  localparam int unsigned ErrorLimit = 20;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -358,6 +359,90 @@ module tb_stream;
     if (phase_errors <= 10) begin
       $error("[tb_stream] cycle %0d: %s", cycle, what);
     end
+    if (errors > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_stream] stopping after %0d errors", errors);
+    end
+  endtask
+
+  // Check that reset leaves no register of the unit unknown
+  // Every register below is written before it is read, so a lost reset shows
+  // at no port. Only the four-state run starts them unknown, so it catches it.
+  task automatic check_reset_state();
+    string unknown[$];
+    if ($isunknown(u_dut.running)) unknown.push_back("running");
+    if ($isunknown(u_dut.staged_valid)) unknown.push_back("staged_valid");
+    if ($isunknown(u_dut.write_ptr)) unknown.push_back("write_ptr");
+    if ($isunknown(u_dut.walk_ptr)) unknown.push_back("walk_ptr");
+    if ($isunknown(u_dut.fetch_ptr)) unknown.push_back("fetch_ptr");
+    if ($isunknown(u_dut.job_count)) unknown.push_back("job_count");
+    if ($isunknown(u_dut.fetch_count)) unknown.push_back("fetch_count");
+    if ($isunknown(u_dut.popped)) unknown.push_back("popped");
+    if ($isunknown(u_dut.drop_left)) unknown.push_back("drop_left");
+
+    if ($isunknown(u_dut.u_walk.abort_seen)) unknown.push_back("u_walk.abort_seen");
+    if ($isunknown(u_dut.u_walk.job_slot)) unknown.push_back("u_walk.job_slot");
+    if ($isunknown(u_dut.u_walk.job_ring)) unknown.push_back("u_walk.job_ring");
+    if ($isunknown(u_dut.u_walk.job_status)) unknown.push_back("u_walk.job_status");
+    if ($isunknown(u_dut.u_walk.job_no_read)) unknown.push_back("u_walk.job_no_read");
+    if ($isunknown(u_dut.u_walk.job_mode)) unknown.push_back("u_walk.job_mode");
+    if ($isunknown(u_dut.u_walk.job_weighted)) unknown.push_back("u_walk.job_weighted");
+    if ($isunknown(u_dut.u_walk.job_num_indices)) unknown.push_back("u_walk.job_num_indices");
+    if ($isunknown(u_dut.u_walk.job_last_bag)) unknown.push_back("u_walk.job_last_bag");
+    if ($isunknown(u_dut.u_walk.job_tbl_base)) unknown.push_back("u_walk.job_tbl_base");
+    if ($isunknown(u_dut.u_walk.job_tbl_rows)) unknown.push_back("u_walk.job_tbl_rows");
+    if ($isunknown(u_dut.u_walk.job_tbl_stride)) unknown.push_back("u_walk.job_tbl_stride");
+    if ($isunknown(u_dut.u_walk.job_row_beats)) unknown.push_back("u_walk.job_row_beats");
+    if ($isunknown(u_dut.u_walk.check_state)) unknown.push_back("u_walk.check_state");
+    if ($isunknown(u_dut.u_walk.check_bag)) unknown.push_back("u_walk.check_bag");
+    if ($isunknown(u_dut.u_walk.offsets_slot)) unknown.push_back("u_walk.offsets_slot");
+    if ($isunknown(u_dut.u_walk.read_valid)) unknown.push_back("u_walk.read_valid");
+    if ($isunknown(u_dut.u_walk.read_base)) unknown.push_back("u_walk.read_base");
+    if ($isunknown(u_dut.u_walk.read_err)) unknown.push_back("u_walk.read_err");
+    if ($isunknown(u_dut.u_walk.read_value)) unknown.push_back("u_walk.read_value");
+    if ($isunknown(u_dut.u_walk.prev_offset)) unknown.push_back("u_walk.prev_offset");
+    if ($isunknown(u_dut.u_walk.prev_limit)) unknown.push_back("u_walk.prev_limit");
+    if ($isunknown(u_dut.u_walk.end_limit)) unknown.push_back("u_walk.end_limit");
+    if ($isunknown(u_dut.u_walk.bag_write)) unknown.push_back("u_walk.bag_write");
+    if ($isunknown(u_dut.u_walk.bag_read)) unknown.push_back("u_walk.bag_read");
+    if ($isunknown(u_dut.u_walk.bag_count)) unknown.push_back("u_walk.bag_count");
+    if ($isunknown(u_dut.u_walk.walk_state)) unknown.push_back("u_walk.walk_state");
+    if ($isunknown(u_dut.u_walk.bag)) unknown.push_back("u_walk.bag");
+    if ($isunknown(u_dut.u_walk.row)) unknown.push_back("u_walk.row");
+    if ($isunknown(u_dut.u_walk.rows_left)) unknown.push_back("u_walk.rows_left");
+    if ($isunknown(u_dut.u_walk.index_slot)) unknown.push_back("u_walk.index_slot");
+    if ($isunknown(u_dut.u_walk.weight_slot)) unknown.push_back("u_walk.weight_slot");
+    if ($isunknown(u_dut.u_walk.stop_status)) unknown.push_back("u_walk.stop_status");
+    if ($isunknown(u_dut.u_walk.bag_status)) unknown.push_back("u_walk.bag_status");
+
+    for (int unsigned array = 0; array < ion_stream_pkg::NumArrays; array++) begin
+      if ($isunknown(u_dut.u_fetch.chunk[array])) unknown.push_back("u_fetch.chunk");
+      if ($isunknown(u_dut.u_fetch.next_addr[array])) unknown.push_back("u_fetch.next_addr");
+      if ($isunknown(u_dut.u_fetch.beats_left[array])) unknown.push_back("u_fetch.beats_left");
+      if ($isunknown(u_dut.u_fetch.in_flight[array])) unknown.push_back("u_fetch.in_flight");
+    end
+    if ($isunknown(u_dut.u_fetch.loaded)) unknown.push_back("u_fetch.loaded");
+    if ($isunknown(u_dut.u_fetch.busy)) unknown.push_back("u_fetch.busy");
+    if ($isunknown(u_dut.u_fetch.last_grant)) unknown.push_back("u_fetch.last_grant");
+    if ($isunknown(u_dut.u_fetch.meta_ar_valid_o)) unknown.push_back("u_fetch.meta_ar_valid_o");
+    if ($isunknown(u_dut.u_fetch.meta_ar_o)) unknown.push_back("u_fetch.meta_ar_o");
+    if ($isunknown(u_dut.u_fetch.beat_in_burst)) unknown.push_back("u_fetch.beat_in_burst");
+    if ($isunknown(u_dut.u_fetch.issued_o)) unknown.push_back("u_fetch.issued_o");
+
+    if ($isunknown(u_dut.u_addr.s1_valid)) unknown.push_back("u_addr.s1_valid");
+    if ($isunknown(u_dut.u_addr.bag_poison)) unknown.push_back("u_addr.bag_poison");
+    if ($isunknown(u_dut.u_addr.job_flags)) unknown.push_back("u_addr.job_flags");
+    if ($isunknown(u_dut.u_addr.s2_valid)) unknown.push_back("u_addr.s2_valid");
+    if ($isunknown(u_dut.u_addr.s3_valid)) unknown.push_back("u_addr.s3_valid");
+    if ($isunknown(u_dut.u_addr.s4_valid)) unknown.push_back("u_addr.s4_valid");
+    if ($isunknown(u_dut.u_addr.queue_head)) unknown.push_back("u_addr.queue_head");
+    if ($isunknown(u_dut.u_addr.queue_tail)) unknown.push_back("u_addr.queue_tail");
+    if ($isunknown(u_dut.u_addr.queue_count)) unknown.push_back("u_addr.queue_count");
+
+    foreach (unknown[index]) begin
+      report($sformatf("%s unknown in reset", unknown[index]));
+    end
+    $display("[tb_stream] reset state: %0d registers unknown", unknown.size());
   endtask
 
   // Place an array, sometimes across a 4 KB page
@@ -1231,6 +1316,13 @@ module tb_stream;
     set_traffic(10, 60, 100, 0, 100);
 
     repeat (4) @(posedge clk);
+    check_reset_state();
+    if (phase_errors == 0) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+    phase_errors = 0;
     rst_n <= 1'b1;
     @(posedge clk);
 

@@ -1460,6 +1460,16 @@ module tb_vermgr;
     $finish;
   end
 
+  // Stop a run once its errors pass a small count
+  localparam int ErrorLimit = 20;
+
+  always @(posedge clk) begin
+    if (env != null && env.errors > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_vermgr] stopping after %0d errors", env.errors);
+    end
+  end
+
   initial begin
     repeat (3000000) @(posedge clk);
     $error("[tb_vermgr] time-out");
