@@ -17,7 +17,7 @@ include tools/tools.mk
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Python environment for models and checkers
 venv: $(VENV)/.installed
