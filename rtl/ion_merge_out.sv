@@ -41,6 +41,10 @@ module ion_merge_out
   typedef logic [BurstLenWidth-1:0] len_t;
   typedef logic [PageBeatWidth:0] page_count_t;
   typedef logic [ResultWidth-1:0] result_t;
+  typedef logic [AddrWidth-PageShift-1:0] page_t;
+  typedef logic [PageBeatWidth-1:0] offset_t;
+  typedef logic [AddrLowWidth-1:0] addr_low_t;
+  typedef logic [AddrWidth-AddrLowWidth-1:0] addr_high_t;
 
   localparam logic [31:0] NoBadBag = 32'hFFFF_FFFF;
 
@@ -93,40 +97,50 @@ module ion_merge_out
 
   // Running output address of the open job
   // Bags of a job arrive in order from bag 0, so each row address is the
-  // previous one plus the stride and no multiplier is needed.
-  logic                       job_open;
-  logic        [JobWidth-1:0] job_id;
-  addr_t                      job_addr;
-  logic        [        31:0] job_bag;
-  ion_status_t                job_status;
-  logic        [        31:0] job_first_bad;
-  addr_t                      bag_addr;
+  // previous one plus the stride and no multiplier is needed. The sum is
+  // formed in two halves over the two cycles after a row is set up, and the
+  // next row of the job waits for it.
+  logic                         job_open;
+  logic        [  JobWidth-1:0] job_id;
+  addr_t                        job_addr;
+  logic        [          31:0] job_bag;
+  ion_status_t                  job_status;
+  logic        [          31:0] job_first_bad;
+  addr_t                        bag_addr;
+  logic        [           1:0] next_wait;
+  logic        [AddrLowWidth:0] next_low;
 
   assign bag_addr = job_open ? job_addr : order_out_addr;
 
   // Row being split into bursts
   // A row is set up in a cycle of its own, so that the job table lookup does
-  // not reach the burst split.
-  logic               row_open;
-  addr_t              row_addr;
-  addr_t              row_base;
-  logic        [31:0] row_stride;
-  ion_fmt_e           row_fmt;
-  row_count_t         row_left;
-  row_count_t         row_beats_out;
-  addr_t              burst_addr;
-  row_count_t         burst_left;
-  page_count_t        page_left;
-  len_t               burst_len;
-  logic               row_done;
+  // not reach the burst split. A row of at most 32 beats crosses at most one
+  // page, so the next page number is formed once, in the cycle after setup,
+  // and a crossing only switches to it.
+  logic                          row_open;
+  page_t                         row_page;
+  page_t                         row_page_next;
+  logic                          row_crossed;
+  offset_t                       row_offset;
+  logic        [PageBeatWidth:0] offset_sum;
+  addr_t                         row_base;
+  logic        [           31:0] row_stride;
+  ion_fmt_e                      row_fmt;
+  row_count_t                    row_left;
+  row_count_t                    row_beats_out;
+  addr_t                         burst_addr;
+  row_count_t                    burst_left;
+  page_count_t                   page_left;
+  len_t                          burst_len;
+  logic                          row_done;
 
   assign row_beats_out = (order_fmt == FmtFp32) ? row_count_t'({order.row_beats, 1'b0}) :
       row_count_t'(order.row_beats);
 
   always_comb begin
-    burst_addr = row_addr;
+    burst_addr = {row_crossed ? row_page_next : row_page, row_offset, BeatShift'(0)};
     burst_left = row_left;
-    page_left  = page_count_t'(PageBeats) - page_count_t'(burst_addr[BeatShift+:PageBeatWidth]);
+    page_left  = page_count_t'(PageBeats) - page_count_t'(row_offset);
     burst_len  = len_t'(MaxBurstBeats);
     if (burst_left < row_count_t'(burst_len)) begin
       burst_len = len_t'(burst_left);
@@ -136,7 +150,8 @@ module ion_merge_out
     end
   end
 
-  assign row_done = (burst_left == row_count_t'(burst_len));
+  assign row_done   = (burst_left == row_count_t'(burst_len));
+  assign offset_sum = {1'b0, row_offset} + (PageBeatWidth + 1)'(burst_len);
 
   // Completions waiting for their write responses
   logic     cplq_in_ready;
@@ -165,23 +180,27 @@ module ion_merge_out
   // A completion is taken only from the queue, and a job end enters the queue
   // only once its last AW has been accepted. The entry becomes visible a cycle
   // later, by which time wr_busy_i counts every burst of the job.
-  logic              aw_free;
-  logic              burst_in_ready;
-  logic              cpl_go;
-  logic              data_go;
-  logic              discard_go;
-  logic              job_end_go;
-  logic              is_data;
-  logic              row_setup;
-  ion_burst_t        burst_in;
-  logic       [31:0] cpl_cookie;
-  logic       [31:0] cpl_index;
-  addr_t             cpl_addr;
+  logic                            aw_free;
+  logic                            burst_in_ready;
+  logic                            cpl_go;
+  logic                            data_go;
+  logic                            discard_go;
+  logic                            job_end_go;
+  logic                            is_data;
+  logic                            row_setup;
+  ion_burst_t                      burst_in;
+  logic       [              31:0] cpl_cookie;
+  logic       [              31:0] cpl_index;
+  addr_t                           cpl_addr;
+  logic                            cpl_ready;
+  logic       [CplRecordWidth-1:0] cpl_record;
+  addr_t                           cpl_record_addr;
 
   assign is_data = (order.kind == RecMerged) || (order.kind == RecZero) || (order.kind == RecNan);
   assign aw_free = !wr_aw_valid_o || wr_aw_ready_i;
-  assign cpl_go = cplq_valid && !wr_busy_i[cplq_head.job] && aw_free && burst_in_ready;
-  assign row_setup = order_valid && (is_data || (order.kind == RecDiscard)) && !row_open;
+  assign cpl_go = cpl_ready && aw_free && burst_in_ready;
+  assign row_setup = order_valid && (is_data || (order.kind == RecDiscard)) && !row_open &&
+      (next_wait == '0);
   assign data_go = !cpl_go && order_valid && is_data && row_open && aw_free && burst_in_ready;
   assign discard_go = order_valid && (order.kind == RecDiscard) && row_open;
   assign job_end_go = !cpl_go && order_valid && (order.kind == RecJobEnd) && !wr_aw_valid_o &&
@@ -202,15 +221,33 @@ module ion_merge_out
     cpl_status.out_write_err = cplq_head.status.out_write_err || wr_err_i[cplq_head.job];
   end
 
+  // Form the head's record a cycle ahead
+  // Once the head job has no write in flight its busy flag cannot rise again
+  // and its error flag is final, so both are sampled into registers to keep
+  // the job select off the path into the burst queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_ready <= 1'b0;
+    end else if (cplq_pop) begin
+      cpl_ready <= 1'b0;
+    end else begin
+      cpl_ready <= cplq_valid && !wr_busy_i[cplq_head.job];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!cpl_ready) begin
+      cpl_record      <= {cpl_index, cpl_cookie, cplq_head.first_bad_bag, 32'(cpl_status)};
+      cpl_record_addr <= cpl_addr;
+    end
+  end
+
   always_comb begin
     burst_in = '0;
     if (cpl_go) begin
-      burst_in.len = len_t'(1);
-      burst_in.src = SrcCpl;
-      burst_in.record[31:0] = 32'(cpl_status);
-      burst_in.record[63:32] = cplq_head.first_bad_bag;
-      burst_in.record[95:64] = cpl_cookie;
-      burst_in.record[127:96] = cpl_index;
+      burst_in.len    = len_t'(1);
+      burst_in.src    = SrcCpl;
+      burst_in.record = cpl_record;
     end else begin
       burst_in.len = burst_len;
       burst_in.row_first = (burst_left == row_beats_out);
@@ -231,7 +268,7 @@ module ion_merge_out
     end else if (aw_free) begin
       wr_aw_valid_o <= cpl_go || data_go;
       if (cpl_go) begin
-        wr_aw_o.addr <= cpl_addr;
+        wr_aw_o.addr <= cpl_record_addr;
         wr_aw_o.len  <= '0;
         wr_aw_o.job  <= cplq_head.job;
         wr_aw_o.cpl  <= 1'b1;
@@ -248,7 +285,10 @@ module ion_merge_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_open      <= 1'b0;
-      row_addr      <= '0;
+      row_page      <= '0;
+      row_page_next <= '0;
+      row_crossed   <= 1'b0;
+      row_offset    <= '0;
       row_base      <= '0;
       row_stride    <= '0;
       row_fmt       <= FmtFp32;
@@ -256,29 +296,55 @@ module ion_merge_out
       job_open      <= 1'b0;
       job_id        <= '0;
       job_addr      <= '0;
+      next_wait     <= '0;
+      next_low      <= '0;
       job_bag       <= '0;
       job_status    <= '0;
       job_first_bad <= NoBadBag;
     end else begin
+      row_page_next <= row_page + page_t'(1);
+
       if (row_setup) begin
-        row_open   <= 1'b1;
-        row_addr   <= bag_addr;
-        row_base   <= bag_addr;
+        row_open    <= 1'b1;
+        row_page    <= bag_addr[AddrWidth-1:PageShift];
+        row_crossed <= 1'b0;
+        row_offset  <= bag_addr[BeatShift+:PageBeatWidth];
+        row_base    <= bag_addr;
         row_stride <= order_out_stride;
         row_fmt    <= order_fmt;
         row_left   <= row_beats_out;
       end else if (discard_go) begin
         row_open <= 1'b0;
       end else if (data_go) begin
-        row_open <= !row_done;
-        row_addr <= burst_addr + addr_t'({burst_len, BeatShift'(0)});
-        row_left <= burst_left - row_count_t'(burst_len);
+        row_open   <= !row_done;
+        row_offset <= offset_sum[PageBeatWidth-1:0];
+        row_left   <= burst_left - row_count_t'(burst_len);
+        if (offset_sum[PageBeatWidth]) begin
+          row_crossed <= 1'b1;
+        end
+      end
+
+      // Add the stride to the row address, low half then high half
+      if (row_setup) begin
+        next_wait <= 2'd2;
+      end else if (next_wait != '0) begin
+        next_wait <= next_wait - 2'd1;
+      end
+      if (next_wait == 2'd2) begin
+        next_low <= {1'b0, row_base[AddrLowWidth-1:0]} + {1'b0, addr_low_t'(row_stride)};
+      end
+      if (next_wait == 2'd1) begin
+        job_addr <= {
+          row_base[AddrWidth-1:AddrLowWidth] +
+              addr_high_t'(row_stride[31:AddrLowWidth]) +
+              addr_high_t'(next_low[AddrLowWidth]),
+          next_low[AddrLowWidth-1:0]
+        };
       end
 
       if ((data_go && row_done) || discard_go) begin
         job_open <= 1'b1;
         job_id   <= order.job;
-        job_addr <= row_base + addr_t'(row_stride);
         job_bag  <= order.bag + 32'd1;
       end
 
@@ -419,6 +485,10 @@ module ion_merge_out
   assert property (cpl_rsp_valid_i |-> cplw_valid && (cpl_rsp_job_i == cplw_head))
   else $error("ion_merge_out: completion response for job %0d out of order", cpl_rsp_job_i);
 
+  ion_merge_out_cpl_idle :
+  assert property (cpl_ready |-> cplq_valid && !wr_busy_i[cplq_head.job])
+  else $error("ion_merge_out: job %0d wrote again after its completion was ready", cplq_head.job);
+
   ion_merge_out_cpl_room :
   assert property (cpl_go |-> cplw_in_ready)
   else $error("ion_merge_out: too many completion writes in flight");
@@ -427,6 +497,10 @@ module ion_merge_out
   assert property (order_valid && (order.kind != RecJobEnd) && job_open |->
     (order.job == job_id) && (order.bag == job_bag))
   else $error("ion_merge_out: bag %0d of job %0d out of sequence", order.bag, order.job);
+
+  ion_merge_out_one_crossing :
+  assert property (data_go && row_crossed |-> !offset_sum[PageBeatWidth])
+  else $error("ion_merge_out: row crossed a second page");
 
   ion_merge_out_first_bag :
   assert property (order_valid && (order.kind != RecJobEnd) && !job_open |-> order.bag == '0)

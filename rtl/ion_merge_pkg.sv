@@ -38,6 +38,8 @@ package ion_merge_pkg;
   localparam int unsigned PageBeats = 4096 / BeatBytes;
   localparam int unsigned PageBeatWidth = $clog2(PageBeats);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned PageShift = BeatShift + PageBeatWidth;
+  localparam int unsigned AddrLowWidth = AddrWidth / 2;
   localparam int unsigned RowOutBeatWidth = BeatCountWidth + 1;
   localparam int unsigned CplRecordWidth = 128;
 

@@ -69,6 +69,7 @@ module tb_accmerge;
     bit                 write_error;
     bit                 write_error_seen;
     bit                 cpl_error;
+    bit                 failed;
     string              name;
   endclass
 
@@ -200,6 +201,32 @@ module tb_accmerge;
   int unsigned w_ready_rate;
   int unsigned b_delay_max;
   int unsigned write_error_rate;
+  bit lowest_slot;
+
+  // Run limits
+  // Stop once the errors pass a small count, or when no handshake of the
+  // accumulator or merge unit has moved for a long time.
+  localparam int unsigned ErrorLimit = 20;
+  localparam int unsigned ProgressLimit = 20_000;
+  int unsigned idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (rel_valid && rel_ready) || (bag_valid && bag_ready) || mrg_rd_en ||
+        (wr_aw_valid && wr_aw_ready) || (wr_w_valid && wr_w_ready) || cpl_valid) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+    if (idle_cycles > ProgressLimit) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "[tb_accmerge] watchdog: no progress for %0d cycles, %0d jobs pending",
+             ProgressLimit, pending.size());
+    end
+    if (failed > ErrorLimit) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "[tb_accmerge] stopping after %0d errors", failed);
+    end
+  end
 
   function automatic void fail(input string what);
     failed++;
@@ -349,8 +376,19 @@ module tb_accmerge;
   task automatic post_job(job_spec job);
     int unsigned slot;
     int unsigned row_beats;
-    slot = job.number % NumJobs;
-    while (slot_busy[slot]) @(posedge clk);
+    if (lowest_slot) begin
+      // Take the lowest free slot, as admission does
+      slot = NumJobs;
+      while (slot == NumJobs) begin
+        foreach (slot_busy[candidate]) begin
+          if (!slot_busy[candidate] && slot == NumJobs) slot = candidate;
+        end
+        if (slot == NumJobs) @(posedge clk);
+      end
+    end else begin
+      slot = job.number % NumJobs;
+      while (slot_busy[slot]) @(posedge clk);
+    end
     job.slot = slot;
     finish_job(job);
     row_beats = job.dim / Lanes;
@@ -359,15 +397,19 @@ module tb_accmerge;
     job_table[slot].ring = job.ring;
     job_table[slot].seq = job.seq;
     job_table[slot].cookie = job.cookie;
-    job_table[slot].mode = job.mode;
-    job_table[slot].fmt = job.fmt;
-    job_table[slot].num_bags = job.bags.size();
-    job_table[slot].out_addr = job.out_addr;
-    job_table[slot].out_stride = job.out_stride;
     job_table[slot].cpl_addr = job.cpl_addr;
-    job_table[slot].row_beats = 5'(row_beats);
+    job_table[slot].status = job.end_status;
+    // Leave the row fields of a job that failed at admission zero
+    if (!job.failed) begin
+      job_table[slot].mode = job.mode;
+      job_table[slot].fmt = job.fmt;
+      job_table[slot].num_bags = job.bags.size();
+      job_table[slot].out_addr = job.out_addr;
+      job_table[slot].out_stride = job.out_stride;
+      job_table[slot].row_beats = 5'(row_beats);
+    end
     slot_busy[slot] = 1'b1;
-    slot_job[slot] = job;
+    slot_job[slot]  = job;
     pending.push_back(job);
 
     foreach (job.bags[index]) begin
@@ -899,6 +941,65 @@ module tb_accmerge;
     end
   endtask
 
+  // Jobs that fail at admission, jobs stopped in mid-bag and slot reuse
+  // A failed job has only a job end and zero row fields in its slot. Slots
+  // are taken lowest first, so a slot is reused while older completions wait.
+  task automatic phase_failed_jobs(input int unsigned jobs);
+    lowest_slot = 1'b1;
+    for (int unsigned index = 0; index < jobs; index++) begin
+      job_spec job;
+      int unsigned pick;
+      int unsigned bags;
+      pick = $urandom_range(3);
+      job = new_job(
+          "failed and stopped",
+          ion_mode_e'($urandom_range(
+              2
+          )),
+          ion_fmt_e'($urandom_range(
+              1
+          )),
+          64 + 16 * $urandom_range(
+              12)
+      );
+      case (pick)
+        0: begin
+          job.failed = 1'b1;
+          case ($urandom_range(
+              3
+          ))
+            0: begin
+              job.end_status.desc_read_err = 1'b1;
+              job.cookie = '0;
+            end
+            1: job.end_status.invalid_table = 1'b1;
+            2: job.end_status.invalid_desc = 1'b1;
+            default: job.end_status.aborted = 1'b1;
+          endcase
+        end
+        1, 2: begin
+          // Bags, then one cut short by an abort or a metadata error
+          bags = $urandom_range(0, 2 * pick - 1);
+          for (int unsigned bag_index = 0; bag_index < bags; bag_index++) begin
+            job.bags.push_back(make_bag(job, BagNormal, $urandom_range(0, 10), FlavorRandom));
+          end
+          job.bags.push_back(make_bag(job, BagDiscard, $urandom_range(0, 10), FlavorRandom));
+          if ($urandom_range(1) == 0) job.end_status.aborted = 1'b1;
+          else job.end_status.meta_read_err = 1'b1;
+        end
+        default: begin
+          bags = $urandom_range(1, 3);
+          for (int unsigned bag_index = 0; bag_index < bags; bag_index++) begin
+            job.bags.push_back(make_bag(job, BagNormal, $urandom_range(0, 12), FlavorRandom));
+          end
+        end
+      endcase
+      post_job(job);
+    end
+    drain("failed and stopped jobs");
+    lowest_slot = 1'b0;
+  endtask
+
   // Reset in mid-traffic, then traffic in the first cycle after reset
   task automatic phase_reset();
     job_spec job;
@@ -933,6 +1034,7 @@ module tb_accmerge;
     next_region = 48'h10_0000_0000;
     foreach (slot_busy[slot]) slot_busy[slot] = 1'b0;
     foreach (job_table[slot]) job_table[slot] = '0;
+    lowest_slot = 1'b0;
     if (!$value$plusargs("scale=%d", scale)) scale = 1;
     set_pacing(20, 70, 70, 40, 0);
 
@@ -950,6 +1052,9 @@ module tb_accmerge;
     $display("[tb_accmerge] poisoned, empty and discarded bags and write errors");
     set_pacing(15, 60, 60, 60, 15);
     phase_errors();
+    $display("[tb_accmerge] jobs failed at admission or stopped in mid-bag, slots reused");
+    set_pacing(5, 80, 80, 120, 10);
+    phase_failed_jobs(60);
     $display("[tb_accmerge] random jobs");
     set_pacing(10, 75, 75, 50, 5);
     phase_random(80 * scale, 300);
