@@ -765,6 +765,13 @@ issued still return. Once the ring is idle, its drain cause is set. While the
 abort bit is set, a descriptor of the ring that is fetched is admitted as
 aborted. Clear the abort bit to resume fetch from the consumer index.
 
+Pause, drain and abort take effect in the cycle in which the response to the
+``RING_CTRL`` write is presented. A descriptor read that the engine began for
+the ring before then is still issued, and its address is presented no later
+than the next cycle. The ring has that fetch outstanding from the cycle in
+which the write takes effect, so a drain written just after a doorbell sets the
+drain cause only once the read's jobs have completed.
+
 A write to ``RING_WEIGHT`` takes effect at the ring's next turn. Rebase and
 resize are accepted only while the ring is disabled and idle, as the ring
 register table states. None of these actions stalls another ring.

@@ -1150,10 +1150,27 @@ module tb_ctrl;
     int unsigned errors = tb_log::errors;
     bit [31:0] data;
     bit [1:0] resp;
+    int unsigned start;
     $display("[tb_ctrl] test reset_traffic: reset with descriptors and jobs in flight");
+
+    // Hold completions so that jobs pile up behind the reads, on rings that may all fetch
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (model.halted[ring]) write_reg(ring_reg(ring, RingStatus), 32'h4);
+    end
+    jobs.hold_completions = 1'b1;
     for (int ring = 0; ring < NumRings; ring++) post(ring, 6, 0);
-    while (jobs.running.size() < 4 || mem.reads.size() == 0) @(posedge clk);
+    start = tb_log::cycle;
+    while ((jobs.running.size() < 4 || mem.reads.size() == 0) && tb_log::cycle - start < QuietLimit)
+      @(posedge clk);
+    if (jobs.running.size() < 4 || mem.reads.size() == 0) begin
+      tb_log::fail($sformatf(
+                   "reset_traffic: %0d jobs running and %0d reads outstanding before the reset",
+                   jobs.running.size(),
+                   mem.reads.size()
+                   ));
+    end
     apply_reset(4);
+    jobs.hold_completions = 1'b0;
     host.read(ring_reg(1, RingStatus), data, resp);
     if (data !== 32'h1 || resp != RespOkay)
       tb_log::fail($sformatf("RING_STATUS 0x%h after reset", data));
@@ -1161,6 +1178,90 @@ module tb_ctrl;
     expect_reg(RegStatus, 32'h4, "STATUS after reset in mid-traffic");
     check_state("reset_traffic");
     finish_test("reset_traffic", errors);
+  endtask
+
+  // Ring a doorbell and drain at once, so the read that the doorbell began is still issued
+  task automatic race_drain(input int ring, input bit [31:0] next_ctrl);
+    bit          [47:0] addr;
+    bit          [31:0] cause;
+    bit                 reached;
+    int                 host_rate;
+    int                 host_wait;
+    int unsigned        start;
+    addr = model.desc_base[ring] + 48'((model.prod[ring] % (1 << model.size_log[ring])) * 64);
+    host_rate = host.ready_rate;
+    host_wait = host.max_wait;
+    mem.ar_ready_rate = 0;
+    host.ready_rate = 100;
+    host.max_wait = 0;
+    post(ring, 1, 0);
+    write_reg(ring_reg(ring, RingCtrl), 32'h5);
+    host.ready_rate = host_rate;
+    host.max_wait = host_wait;
+
+    // Hold the read on the address channel and see that the ring is not done
+    reached = 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      if (bus.desc_ar_valid && bus.desc_ar.addr == addr) reached = 1'b1;
+    end
+    if (!reached) tb_log::fail($sformatf("ring %0d read did not start before the drain", ring));
+    read_reg(RegIrqCause, cause);
+    if (cause[8+ring] !== model.cause[8+ring]) begin
+      tb_log::fail($sformatf(
+                   "ring %0d drain cause %b with its read held, expected %b",
+                   ring,
+                   cause[8+ring],
+                   model.cause[8+ring]
+                   ));
+    end
+
+    // Change the ring's control before the job can complete
+    jobs.hold_completions = 1'b1;
+    write_reg(ring_reg(ring, RingCtrl), next_ctrl);
+    mem.ar_ready_rate = 80;
+    start = tb_log::cycle;
+    while (jobs.running.size() == 0 && tb_log::cycle - start < QuietLimit) @(posedge clk);
+    if (jobs.running.size() == 0) tb_log::fail($sformatf("ring %0d job never admitted", ring));
+    repeat (10) @(posedge clk);
+    read_reg(RegIrqCause, cause);
+    if (cause[8+ring] !== model.cause[8+ring]) begin
+      tb_log::fail($sformatf(
+                   "ring %0d drain cause %b with its job admitted, expected %b",
+                   ring,
+                   cause[8+ring],
+                   model.cause[8+ring]
+                   ));
+    end
+    jobs.hold_completions = 1'b0;
+    wait_quiet();
+  endtask
+
+  // Drain that lands just after a doorbell on an idle ring
+  task automatic test_drain_race();
+    int unsigned errors = tb_log::errors;
+    int ring = 4;
+    $display("[tb_ctrl] test drain_race: drain written while a doorbell's read starts");
+    setup_ring(ring, 48'h0030_0000_0000, 4, 48'h0040_0000_0000, 1);
+    write_reg(ring_reg(ring, RingCtrl), 32'h1);
+    write_reg(RegIrqCause, 32'hFFFF_FFFF);
+    model.cause = '0;
+
+    // Pause before the job completes, so the ring is never idle while draining
+    race_drain(ring, 32'h3);
+    check_state("drain_race paused");
+    if (model.cause[8+ring]) tb_log::fail("model sets the drain cause of a ring never drained");
+    write_reg(ring_reg(ring, RingCtrl), 32'h1);
+    wait_quiet();
+
+    // Keep draining, so the cause is set once the job completes
+    race_drain(ring, 32'h5);
+    check_state("drain_race drained");
+    if (!model.cause[8+ring]) tb_log::fail("model misses the drain cause of a drained ring");
+    write_reg(ring_reg(ring, RingCtrl), 32'h1);
+    wait_quiet();
+    check_state("drain_race");
+    finish_test("drain_race", errors);
   endtask
 
   // Test sequence
@@ -1195,6 +1296,7 @@ module tb_ctrl;
     test_rebase();
     test_random(seed_rounds);
     test_reset_traffic();
+    test_drain_race();
 
     $display("[tb_ctrl] %0d jobs checked, %0d drain interrupts checked", model.checked_jobs,
              irq_checks);

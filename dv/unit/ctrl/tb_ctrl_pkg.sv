@@ -33,6 +33,11 @@ package tb_ctrl_pkg;
     AccRoW1c = 6
   } access_e;
 
+  // Last cycle, counted from the last one in which a ring may fetch, in which a read that it
+  // began can be presented. The model applies a write at its handshake, the write takes effect
+  // with its response two cycles later, and a read begun by then is presented a cycle after that.
+  localparam int unsigned ReadStartLag = 4;
+
   // Job descriptor as the host writes it
   typedef struct {
     bit [5:0]  table_id;
@@ -216,6 +221,7 @@ package tb_ctrl_pkg;
     bit                [255:0] beats[bit         [42:0]];
     bit                [  1:0] errors[bit        [42:0]];
     mem_read                   reads        [$];
+    bit                        ar_presented;
     int                        ar_ready_rate              = 80;
     int                        r_rate                     = 85;
     int                        latency_min                = 4;
@@ -227,6 +233,7 @@ package tb_ctrl_pkg;
 
     function void flush();
       reads.delete();
+      ar_presented = 1'b0;
     endfunction
 
     function void drive();
@@ -248,6 +255,8 @@ package tb_ctrl_pkg;
 
     function void sample ();
       mem_read read;
+      if (vif.desc_ar_valid && !ar_presented) model.on_ar_start(vif.desc_ar.addr);
+      ar_presented = vif.desc_ar_valid && !vif.desc_ar_ready;
       if (vif.desc_ar_valid && vif.desc_ar_ready) begin
         read = new();
         read.addr = vif.desc_ar.addr;
@@ -471,6 +480,10 @@ package tb_ctrl_pkg;
     int                               fetched       [NumRings];
     int                               completed     [NumRings];
     bit                               done_level    [NumRings];
+    bit                               done_waiting  [NumRings];
+    int unsigned                      done_deadline [NumRings];
+    bit                               ar_waiting    [NumRings];
+    int                               ar_ring;
     int unsigned                      allowed_cycle [NumRings];
     int unsigned                      abort_changed [NumRings];
     int unsigned                      ctrl_changed  [NumRings];
@@ -497,26 +510,29 @@ package tb_ctrl_pkg;
 
     function void reset();
       foreach (desc_base[ring]) begin
-        desc_base[ring]  = '0;
-        cpl_base[ring]   = '0;
-        size_log[ring]   = 0;
-        prod[ring]       = 0;
-        cons[ring]       = 0;
-        cpl_idx[ring]    = 0;
-        weight[ring]     = 1;
-        ctrl[ring]       = '0;
-        halted[ring]     = 0;
-        desc_err[ring]   = 0;
-        cpl_err[ring]    = 0;
-        refused[ring]    = 0;
-        fetched[ring]    = 0;
-        completed[ring]  = 0;
-        done_level[ring] = 0;
-        abort_seen[ring] = 0;
+        desc_base[ring]    = '0;
+        cpl_base[ring]     = '0;
+        size_log[ring]     = 0;
+        prod[ring]         = 0;
+        cons[ring]         = 0;
+        cpl_idx[ring]      = 0;
+        weight[ring]       = 1;
+        ctrl[ring]         = '0;
+        halted[ring]       = 0;
+        desc_err[ring]     = 0;
+        cpl_err[ring]      = 0;
+        refused[ring]      = 0;
+        fetched[ring]      = 0;
+        completed[ring]    = 0;
+        done_level[ring]   = 0;
+        done_waiting[ring] = 0;
+        ar_waiting[ring]   = 0;
+        abort_seen[ring]   = 0;
         descs[ring].delete();
       end
-      cause = '0;
-      error = '0;
+      cause   = '0;
+      error   = '0;
+      ar_ring = -1;
       fetch_order.delete();
       fetch_rings.delete();
       lookup_order.delete();
@@ -531,17 +547,40 @@ package tb_ctrl_pkg;
       return ctrl[ring] == 4'b0001 && !halted[ring];
     endfunction
 
+    // Tell whether a read that the ring began before its fetch stopped can still be presented
+    function bit read_may_start(int ring);
+      return prod[ring] != cons[ring] && tb_log::cycle - allowed_cycle[ring] <= ReadStartLag;
+    endfunction
+
     // Set the drain cause when a draining or aborting ring goes idle
+    // A read that the ring began before the drain took effect shows only on the address channel,
+    // so the cause waits until such a read can no longer appear.
     function void update_done(int ring);
-      bit level = (ctrl[ring][2] || ctrl[ring][3]) && idle(ring);
-      if (level && !done_level[ring]) cause[8+ring] = 1'b1;
+      bit level = (ctrl[ring][2] || ctrl[ring][3]) && idle(ring) && !ar_waiting[ring];
+      if (level && !done_level[ring]) begin
+        if (read_may_start(ring)) begin
+          done_waiting[ring]  = 1'b1;
+          done_deadline[ring] = allowed_cycle[ring] + ReadStartLag;
+        end else begin
+          cause[8+ring] = 1'b1;
+        end
+      end
       done_level[ring] = level;
+    endfunction
+
+    // Settle a waiting drain cause once no read of the ring can start
+    function void settle_done(int ring);
+      if (done_waiting[ring] && tb_log::cycle > done_deadline[ring]) begin
+        done_waiting[ring] = 1'b0;
+        cause[8+ring]      = 1'b1;
+      end
     endfunction
 
     function void every_cycle();
       abort_history[tb_log::cycle%4096] = vif.ring_abort;
       foreach (ctrl[ring]) begin
         if (may_fetch(ring)) allowed_cycle[ring] = tb_log::cycle;
+        settle_done(ring);
         if (vif.ring_abort[ring] != abort_seen[ring]) begin
           abort_seen[ring]    = vif.ring_abort[ring];
           abort_changed[ring] = tb_log::cycle;
@@ -611,28 +650,41 @@ package tb_ctrl_pkg;
       end
     endfunction
 
-    // Check a descriptor read against the ring state
-    function void on_ar(bit [47:0] addr, int len, output int ring, output int first);
-      int count = (len + 1) / 2;
-      int slots = 1 << size_log[0];
-      int slot;
-      ring  = -1;
-      first = 0;
+    // Find the ring of a descriptor read when it is first presented
+    // The read is outstanding from then on, so a draining ring is not idle.
+    function void on_ar_start(bit [47:0] addr);
+      int slots;
+      ar_ring = -1;
       foreach (desc_base[candidate]) begin
         slots = 1 << size_log[candidate];
         if (addr >= desc_base[candidate] && addr < desc_base[candidate] + 48'(slots) * 64 &&
             may_fetch_recent(
                 candidate
             )) begin
-          ring = candidate;
+          ar_ring = candidate;
         end
       end
-      if (ring < 0) begin
+      if (ar_ring < 0) begin
         tb_log::fail($sformatf("descriptor read at 0x%h belongs to no ring that may fetch", addr));
         return;
       end
+      ar_waiting[ar_ring]   = 1'b1;
+      done_waiting[ar_ring] = 1'b0;
+      update_done(ar_ring);
+    endfunction
+
+    // Check a descriptor read against the ring state
+    function void on_ar(bit [47:0] addr, int len, output int ring, output int first);
+      int count = (len + 1) / 2;
+      int slots;
+      int slot;
+      ring = ar_ring;
+      first = 0;
+      ar_ring = -1;
+      if (ring < 0) return;
+      ar_waiting[ring] = 1'b0;
       slots = 1 << size_log[ring];
-      slot  = cons[ring] % slots;
+      slot = cons[ring] % slots;
       first = cons[ring];
       if (len % 2 != 1 || count > 4) tb_log::fail($sformatf("descriptor read length %0d", len));
       if (addr != desc_base[ring] + 48'(slot) * 64) begin
@@ -659,6 +711,7 @@ package tb_ctrl_pkg;
       end
       cons[ring] = int'(16'(cons[ring] + count));
       fetched[ring] += count;
+      update_done(ring);
     endfunction
 
     function bit may_fetch_recent(int ring);
