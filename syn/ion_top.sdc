@@ -6,6 +6,11 @@
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Setup margin for the clock tree
+# Placement adds clock skew and wire delay that synthesis cannot see, so 100 ps
+# of every period is held back from synthesis as setup uncertainty.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+
 # Port budgets
 # The SoC side is taken to register both AXI ports and irq_o within a short
 # wire of the block, so 35% of the period is left to it on either side. The
