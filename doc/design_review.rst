@@ -27,7 +27,8 @@ is not yet in the suite says so.
      - Pause, drain and abort act on fetch only. Fetched and in-flight
        descriptors are always admitted, an aborting ring's as aborted. Drained
        means no fetch outstanding, nothing queued and no job uncompleted.
-     - ``ctrl`` unit test (pause, drain and abort with descriptors queued)
+     - ``test-ctrl`` (pause, drain and abort with descriptors queued),
+       ``top-ring-ops``
    * - DR-2
      - A job with an invalid table behind a long job completes at once and
        advances the completion index early. An aborted job that never streamed
@@ -36,44 +37,47 @@ is not yet in the suite says so.
      - Every admitted job sends a job-end token through the streamer and the
        reorder buffer and completes in order through the merge unit. The
        job-end release drops the version hold.
-     - ``stream`` unit test (failed and aborted jobs), top-level tests
+     - ``test-stream`` (failed and aborted jobs), ``top-invalid-behind-long``,
+       ``top-abort-commit``
    * - DR-3
      - A 9-row bag at D = 64: the merge reads partial 0 before row 8's Kahan
        write lands and uses a stale pair.
      - high
      - The bag-end token travels down the accumulator pipeline and the bank
        passes to the merge unit only when it leaves the write stage.
-     - ``accum`` and ``accmerge`` unit tests (bags of 1, 7, 8, 9 and 17 rows at
-       D = 64 and 256)
+     - ``test-accum`` and ``test-accmerge`` (bags of 1, 7, 8, 9 and 17 rows
+       at D = 64 and 256)
    * - DR-4
      - A bf16 output row, an index array or a descriptor fetch crosses a 4 KB
        page or the ring's end in one burst.
      - high
      - Every requester keeps each burst within a page, descriptor fetches end
        at the ring's end, and the memory port asserts the rule.
-     - memory port assertion, the top-level memory model, ``stream`` unit
-       test (arrays across pages)
+     - memory port assertion, the top-level memory model in every top-level
+       test, ``test-stream`` (arrays across pages), ``test-ctrl`` (fetch split
+       at the page and the ring's end)
    * - DR-5
      - Two rows of 0x7F7F in sum mode overflow at a leaf node, and the TwoSum
        error inf - inf turns the result into NaN instead of +inf.
      - medium
      - At every node and the final addition an infinite sum whose inputs hold
        no NaN and no opposite infinities forces the compensation to +0.
-     - ``accmerge`` unit test (overflow at each tree level)
+     - ``test-accmerge`` (overflow at each tree level)
    * - DR-6
      - After reset a table's staged slot has never been active, so its first
        commit waits forever for that slot to retire.
      - medium
      - Reset leaves both slots free, versions are tracked by generation, and a
        version that never existed raises no event.
-     - ``vermgr`` unit test (first commit for one and for all 64 tables)
+     - ``test-vermgr`` (first commit for one and for all 64 tables)
    * - DR-7
      - A busy table with 15 jobs holding its active version: a commit waits
        about 24,000 cycles, and a deferred mask blocks commits to idle tables.
      - high
      - Job slots record the version they hold. A commit waits only for event
        queue room, never for an older version to retire.
-     - ``vermgr`` unit test, top-level commit test
+     - ``test-vermgr``, ``top-commits``, ``top-util`` (commits every 2,000
+       cycles)
    * - DR-8
      - One-bag 20-row jobs at 128 dimensions: a streamer that looks one job
        ahead exposes the metadata latency and reaches only 53% to 61%
@@ -81,15 +85,15 @@ is not yet in the suite says so.
      - high
      - Metadata fetch runs ahead across admitted jobs, and the three arrays
        are fetched at once.
-     - ``stream`` unit test (one-bag 20-row jobs at full rate), top-level
-       utilization test
+     - ``test-stream`` (one-bag 20-row jobs at full rate), ``top-util``
    * - DR-9
      - The job table and the per-tag data have more readers than a 1R1W tile
        allows.
      - medium
      - The per-tag buffer base and the job table stay in flops, and the
        release-only fields go in issue order into 1R1W tiles.
-     - not yet run: the synthesis report of the storage
+     - ``make synth`` (storage against the plan; the release queue takes 4
+       tiles because tokens take entries of their own)
    * - R-1
      - A staging write lands while a commit of that table waits for event
        room, so the commit activates a torn or unreviewed descriptor.
@@ -97,14 +101,16 @@ is not yet in the suite says so.
      - Staging writes to a table in a pending commit's mask are refused with
        ``ERROR[0]``, up to and including the applying cycle, and a staging
        write copies the whole descriptor in one step.
-     - ``vermgr`` unit test (staging refused while pending)
+     - ``test-vermgr`` (staging refused while pending)
    * - R-2
      - A job stopped in mid-bag by an abort or a metadata error leaves an open
        bag whose poison and partial state leak into the next job's first bag.
      - high
      - A stopped bag ends with a bag-end token marked discard, which frees the
        bank and writes nothing.
-     - ``stream`` unit test (abort and metadata error in mid-bag)
+     - ``test-stream`` (abort and metadata error in mid-bag),
+       ``test-accmerge`` (jobs stopped in mid-bag), ``top-abort``,
+       ``top-errors``
    * - R-3
      - A descriptor read error on one of two descriptors in a burst: the
        failed descriptor never becomes a job, so the next job's completion
@@ -112,7 +118,7 @@ is not yet in the suite says so.
      - high
      - An unreadable descriptor is admitted in its place with
        ``desc_read_err`` and no bags, and the ring halts.
-     - ``ctrl`` unit test (descriptor read error on one ring)
+     - ``test-ctrl`` (descriptor read error on one ring), ``top-desc-err``
    * - R-4
      - A ring of size 4 whose host reads completions slowly: records of jobs 4
        to 7 overwrite those of jobs 0 to 3 before they are read.
@@ -133,8 +139,7 @@ is not yet in the suite says so.
      - high
      - The descriptor carries ``num_indices``. Index and weight fetches stop at
        it, and an offset past it fails the job with ``bad_offsets``.
-     - ``stream`` unit test (offsets past the index count, arrays at a page
-       end)
+     - ``test-stream`` (offsets past the index count, arrays at a page end)
    * - M-1
      - A table is committed twice without a staging write in between. The
        first version retires, then a third commit makes its descriptor active
@@ -142,7 +147,7 @@ is not yet in the suite says so.
      - high
      - A commit marks the old active slot not valid, so a commit with no new
        staging write removes the table.
-     - ``versions`` model, ``vermgr`` unit test
+     - ``versions`` model, ``test-vermgr``
    * - M-2
      - The generation counter wraps onto a version whose retire event is still
        queued, so two events name the same version.
@@ -155,18 +160,19 @@ is not yet in the suite says so.
        reserved, and the commit's events no longer fit.
      - high
      - A released hold needs an entry that is neither in use nor reserved.
-     - ``versions`` model, ``vermgr`` unit test (event queue full)
+     - ``versions`` model, ``test-vermgr`` (event queue full)
    * - M-4
      - A job-end release drops the last hold of a table's active version in
        the cycle in which a commit of that table applies. The commit sees the
        version held and the release sees it active, so it never retires.
      - high
      - A commit never applies in a cycle in which a hold is dropped.
-     - ``versions`` model, ``vermgr`` unit test (commit and drop together)
+     - ``versions`` model, ``test-vermgr`` (commit and drop together)
    * - M-5
      - The engine is reset alone with a read outstanding, and the old beat
        returns for a tag that is not outstanding.
      - medium
      - The memory subsystem must be reset with the engine, as the
        specification states.
-     - ``rob`` model, top-level reset test
+     - ``rob`` model, ``test-rob`` (one-beat read across reset),
+       ``top-reset-outstanding``
