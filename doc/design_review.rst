@@ -176,3 +176,13 @@ is not yet in the suite says so.
        specification states.
      - ``rob`` model, ``test-rob`` (one-beat read across reset),
        ``top-reset-outstanding``
+   * - V-1
+     - A bag of rows [1, -1, six zeros, 1.5 x 2^-24]: the first text of the
+       Kahan step kept the compensation as the negated error, while the merge
+       node adds compensations as errors, so every partial's correction was
+       applied with the wrong sign and roughly doubled its rounding error.
+     - high
+     - The Kahan step keeps the compensation with the sign of a node's error
+       (``y = add(p, c)``, ``c = sub(y, z)``), so a pair's value is ``s + c``
+       everywhere.
+     - ``top-fp-steps``, ``py-selftest`` (compensation sign), ``py-bound-top``
