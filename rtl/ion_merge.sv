@@ -41,37 +41,67 @@ module ion_merge
   // The read queue's fill level is not needed
   /* verilator lint_off PINCONNECTEMPTY */
 
-  typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [RowBeatWidth-1:0] beat_t;
   typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [TopWaitWidth-1:0] wait_t;
+  typedef logic [SizeWidth-1:0] size_t;
+  typedef logic [StepSpan-1:0] window_t;
+
+  // A step of the read engine: the tree's step and the bank read behind it
+  typedef struct packed {
+    ion_step_t               tree;
+    logic                    bank;
+    logic [PartialWidth-1:0] partial;
+    beat_t                   beat;
+    logic                    last;
+  } engine_step_t;
 
   if (Cfg.lanes != Lanes || Cfg.partials != Partials || Cfg.num_jobs != NumJobs)
   begin : gen_cfg_check
     $error("ion_merge: configuration does not match the package sizes");
   end
 
-  // Partial 0 is always used, so only the others choose the unit
-  function automatic ion_unit_e unit_of(logic [Partials-1:1] upper);
-    if (upper == '0) begin
-      return Unit1;
+  // Partials up to the highest used one take part in the schedule
+  function automatic size_t size_of(logic [Partials-1:0] used);
+    size_t size;
+    size = '0;
+    for (int unsigned partial = 0; partial < Partials; partial++) begin
+      if (used[partial]) begin
+        size = size_t'(partial + 1);
+      end
     end
-    if (upper[Partials-1:2] == '0) begin
-      return Unit2;
-    end
-    if (upper[Partials-1:4] == '0) begin
-      return Unit4;
-    end
-    return Unit8;
+    return size;
   endfunction
 
-  function automatic wait_t top_latency(ion_unit_e unit);
-    case (unit)
-      Unit1:   return wait_t'(TopLatency1);
-      Unit2:   return wait_t'(TopLatency2);
-      Unit4:   return wait_t'(TopLatency4);
-      default: return wait_t'(TopLatency8);
-    endcase
+  // Cycles of a beat's schedule that each hold register is occupied
+  function automatic window_t hold_mask(int unsigned size, ion_hold_e hold);
+    window_t     mask;
+    logic        valid;
+    int unsigned issue_at;
+    int unsigned left_since;
+    int unsigned right_since;
+    ion_left_e   left;
+    ion_right_e  right;
+    mask = '0;
+    for (int unsigned index = 0; index < NodeCount; index++) begin
+      valid       = plan(size, index).valid;
+      issue_at    = plan(size, index).offset;
+      left        = plan(size, index).left;
+      left_since  = plan(size, index).left_since;
+      right       = plan(size, index).right;
+      right_since = plan(size, index).right_since;
+      for (int unsigned offset = 0; offset < StepSpan; offset++) begin
+        if (valid && (offset < issue_at)) begin
+          if ((32'(left) == 32'(hold)) && (offset >= left_since)) begin
+            mask[offset] = 1'b1;
+          end
+          if ((hold == HoldRootRight) && (right == RightRoot) && (offset >= right_since)) begin
+            mask[offset] = 1'b1;
+          end
+        end
+      end
+    end
+    return mask;
   endfunction
 
   // Hold the first cycle after reset
@@ -119,7 +149,7 @@ module ion_merge
 
   assign read_bag_in.bank = bag_i.bank;
   assign read_bag_in.used = bag_i.used;
-  assign read_bag_in.unit = unit_of(bag_i.used[Partials-1:1]);
+  assign read_bag_in.size = size_of(bag_i.used);
   assign read_bag_in.max_mode = (bag_i.mode == ModeMax);
   assign read_bag_in.row_beats = bag_i.row_beats;
 
@@ -149,62 +179,130 @@ module ion_merge
   );
 
   // Read engine
-  // Reads follow a fixed slot pattern of period eight. A beat of a bag with
-  // partials up to k takes an aligned unit of 1, 2, 4 or 8 slots, so every
-  // node issue of the tree lands in a slot that no other unit uses.
-  slot_t     phase;
-  logic      in_unit;
-  slot_t     unit_offset;
-  beat_t     beat;
-  credit_t   credits;
-  wait_t     top_wait;
-  logic      result_pop;
-  slot_t     unit_mask;
-  logic      start_unit;
-  logic      deciding;
-  slot_t     offset;
-  logic      unit_last;
-  logic      bag_last;
-  ion_slot_t slot_read;
-  ion_slot_t slot_data;
+  // Each beat follows the fixed schedule of its size. A beat starts only
+  // where its reads, node issues and hold registers find free cycles in the
+  // window that the beats before it have reserved.
+  beat_t        beat;
+  credit_t      credits;
+  wait_t        top_wait;
+  logic         result_pop;
+  engine_step_t steps       [ StepSpan];
+  window_t      hold_busy   [HoldCount];
+  engine_step_t planned     [ StepSpan];
+  window_t      planned_hold[HoldCount];
+  logic         conflict;
+  logic         start_beat;
+  logic         bag_last;
+  int unsigned  bag_size;
+  size_t        spacing;
+  wait_t        top_next;
+  engine_step_t step_now;
+  ion_step_t    slot_read;
+  ion_step_t    slot_data;
 
-  assign unit_mask = slot_t'((1 << read_bag.unit) - 1);
-  assign start_unit = read_bag_valid && !in_unit && ((phase & unit_mask) == '0) &&
-      (credits != '0) && (top_latency(
-      read_bag.unit
-  ) > top_wait);
-  assign deciding = in_unit || start_unit;
-  assign offset = in_unit ? unit_offset : '0;
-  assign unit_last = (offset == unit_mask);
-  assign bag_last = unit_last && (beat == beat_t'(read_bag.row_beats - 5'd1));
-  assign read_bag_pop = deciding && bag_last;
+  assign bag_size = 32'(read_bag.size);
+  assign bag_last = (beat == beat_t'(read_bag.row_beats - 5'd1));
+
+  // Lay out the steps of the head bag's next beat
+  always_comb begin
+    for (int unsigned offset = 0; offset < StepSpan; offset++) begin
+      planned[offset] = '0;
+      for (int unsigned partial = 0; partial < Partials; partial++) begin
+        if (read_offset(bag_size, partial) == offset) begin
+          planned[offset].tree.read.valid = 1'b1;
+          planned[offset].tree.read.present = read_bag.used[partial];
+          planned[offset].tree.read.to_leaf = (partial % 2 == 0) && (partial + 1 < bag_size);
+          planned[offset].tree.read.to_top = (bag_size == 1);
+          planned[offset].tree.read.normalize = !read_bag.max_mode && (partial % 2 == 0) &&
+              (partial + 1 == bag_size);
+          planned[offset].tree.read.max_mode = read_bag.max_mode;
+          planned[offset].bank = read_bag.bank;
+          planned[offset].partial = PartialWidth'(partial);
+          planned[offset].beat = beat;
+          planned[offset].last = bag_last && (last_read(bag_size) == offset);
+        end
+      end
+      for (int unsigned index = 0; index < NodeCount; index++) begin
+        if (plan(bag_size, index).valid && (plan(bag_size, index).offset == offset)) begin
+          planned[offset].tree.issue.valid = 1'b1;
+          planned[offset].tree.issue.left = plan(bag_size, index).left;
+          planned[offset].tree.issue.right = plan(bag_size, index).right;
+          planned[offset].tree.issue.dest = plan(bag_size, index).dest;
+          planned[offset].tree.issue.normalize = !read_bag.max_mode &&
+              plan(bag_size, index).normalize;
+          planned[offset].tree.issue.max_mode = read_bag.max_mode;
+        end
+      end
+    end
+    for (int unsigned hold = 0; hold < HoldCount; hold++) begin
+      planned_hold[hold] = hold_mask(bag_size, ion_hold_e'(hold));
+    end
+  end
+
+  // Check the new beat against the reserved cycles
+  always_comb begin
+    conflict = 1'b0;
+    for (int unsigned offset = 0; offset < StepSpan; offset++) begin
+      if ((planned[offset].tree.read.valid && steps[offset].tree.read.valid) ||
+          (planned[offset].tree.issue.valid && steps[offset].tree.issue.valid)) begin
+        conflict = 1'b1;
+      end
+    end
+    for (int unsigned hold = 0; hold < HoldCount; hold++) begin
+      if ((planned_hold[hold] & hold_busy[hold]) != '0) begin
+        conflict = 1'b1;
+      end
+    end
+  end
+
+  // Space beats by the size of the one before, so that a run of one size
+  // settles on the period that its schedule is laid out for
+  assign top_next = wait_t'(top_offset(bag_size));
+  assign start_beat = read_bag_valid && !conflict && (credits != '0) && (spacing == '0) &&
+      (top_next >= top_wait);
+  assign read_bag_pop = start_beat && bag_last;
+  assign step_now = start_beat ? (steps[0] | planned[0]) : steps[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase       <= '0;
-      in_unit     <= 1'b0;
-      unit_offset <= '0;
-      beat        <= '0;
-      credits     <= credit_t'(ResultDepth);
-      top_wait    <= '0;
-    end else begin
-      phase <= phase + slot_t'(1);
-      if (deciding) begin
-        in_unit     <= !unit_last;
-        unit_offset <= offset + slot_t'(1);
-        if (unit_last) begin
-          beat <= bag_last ? '0 : beat + beat_t'(1);
-        end
+      beat     <= '0;
+      credits  <= credit_t'(ResultDepth);
+      top_wait <= '0;
+      spacing  <= '0;
+      for (int unsigned offset = 0; offset < StepSpan; offset++) begin
+        steps[offset] <= '0;
       end
-      if (start_unit && !result_pop) begin
+      for (int unsigned hold = 0; hold < HoldCount; hold++) begin
+        hold_busy[hold] <= '0;
+      end
+    end else begin
+      if (start_beat) begin
+        beat <= bag_last ? '0 : beat + beat_t'(1);
+      end
+      if (start_beat && !result_pop) begin
         credits <= credits - credit_t'(1);
-      end else if (result_pop && !start_unit) begin
+      end else if (result_pop && !start_beat) begin
         credits <= credits + credit_t'(1);
       end
-      if (start_unit) begin
-        top_wait <= top_latency(read_bag.unit) - wait_t'(1);
+      if (start_beat) begin
+        top_wait <= top_next;
       end else if (top_wait != '0) begin
         top_wait <= top_wait - wait_t'(1);
+      end
+      if (start_beat) begin
+        spacing <= read_bag.size - size_t'(1);
+      end else if (spacing != '0) begin
+        spacing <= spacing - size_t'(1);
+      end
+
+      // Advance the window and reserve the new beat's cycles
+      for (int unsigned offset = 0; offset + 1 < StepSpan; offset++) begin
+        steps[offset] <= start_beat ? (steps[offset+1] | planned[offset+1]) : steps[offset+1];
+      end
+      steps[StepSpan-1] <= '0;
+      for (int unsigned hold = 0; hold < HoldCount; hold++) begin
+        hold_busy[hold] <= (start_beat ? (hold_busy[hold] | planned_hold[hold]) :
+            hold_busy[hold]) >> 1;
       end
     end
   end
@@ -218,17 +316,13 @@ module ion_merge
       slot_read     <= '0;
       slot_data     <= '0;
     end else begin
-      mrg_rd_en_o <= deciding && read_bag.used[offset];
-      if (deciding) begin
-        mrg_rd_bank_o <= read_bag.bank;
-        mrg_rd_addr_o <= {offset, beat};
+      mrg_rd_en_o <= step_now.tree.read.valid && step_now.tree.read.present;
+      if (step_now.tree.read.valid) begin
+        mrg_rd_bank_o <= step_now.bank;
+        mrg_rd_addr_o <= {step_now.partial, step_now.beat};
       end
-      slot_read.valid    <= deciding;
-      slot_read.present  <= deciding && read_bag.used[offset];
-      slot_read.slot     <= phase;
-      slot_read.unit     <= read_bag.unit;
-      slot_read.max_mode <= read_bag.max_mode;
-      slot_data          <= slot_read;
+      slot_read <= step_now.tree;
+      slot_data <= slot_read;
     end
   end
 
@@ -240,9 +334,9 @@ module ion_merge
       bank_free_o      <= 1'b0;
       bank_free_id_o   <= 1'b0;
     end else begin
-      engine_free <= read_bag_pop;
-      if (read_bag_pop) begin
-        engine_free_bank <= read_bag.bank;
+      engine_free <= step_now.last;
+      if (step_now.last) begin
+        engine_free_bank <= step_now.bank;
       end
       bank_free_o    <= engine_free || (bag_take && needs_free);
       bank_free_id_o <= engine_free ? engine_free_bank : bag_i.bank;
@@ -350,6 +444,10 @@ module ion_merge
   ion_merge_credit_range :
   assert property (credits <= credit_t'(ResultDepth))
   else $error("ion_merge: result credits above the buffer depth");
+
+  ion_merge_bag_size :
+  assert property (read_bag_valid |-> (read_bag.size != '0))
+  else $error("ion_merge: merged bag without a used partial");
 
   ion_merge_ready_in_reset :
   assert property (@(posedge clk) !running |-> !bag_ready_o)

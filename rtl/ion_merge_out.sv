@@ -370,25 +370,80 @@ module ion_merge_out
   assign cplq_in.status = job_status | order.status;
   assign cplq_in.first_bad_bag = job_first_bad;
 
-  // Write data
-  logic    result_in_ready;
-  logic    result_valid;
-  logic    result_pop;
-  result_t result_head;
+  // Result buffer
+  // The results of every started beat must find room here, so the buffer is
+  // deep enough for a full schedule of short beats and sits in a RAM. Reads
+  // run ahead into a two-entry queue that presents the head to the write
+  // data.
+  typedef logic [ResultPointerWidth-1:0] result_pointer_t;
+  typedef logic [ResultPointerWidth:0] result_count_t;
+
+  logic                  result_in_ready;
+  logic                  result_valid;
+  logic                  result_pop;
+  result_t               result_head;
+  result_pointer_t       result_write_pointer;
+  result_pointer_t       result_read_pointer;
+  result_count_t         result_stored;
+  logic                  result_read;
+  logic                  result_read_late;
+  result_t               result_read_data;
+  logic                  result_queue_ready;
+  logic            [1:0] result_queue_count;
+
+  assign result_in_ready = (result_stored != result_count_t'(ResultDepth));
+  assign result_read = (result_stored != '0) &&
+      ((2'(result_read_late) + result_queue_count) < 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_write_pointer <= '0;
+      result_read_pointer  <= '0;
+      result_stored        <= '0;
+      result_read_late     <= 1'b0;
+    end else begin
+      if (res_valid_i) begin
+        result_write_pointer <= result_write_pointer + result_pointer_t'(1);
+      end
+      if (result_read) begin
+        result_read_pointer <= result_read_pointer + result_pointer_t'(1);
+      end
+      if (res_valid_i && !result_read) begin
+        result_stored <= result_stored + result_count_t'(1);
+      end else if (result_read && !res_valid_i) begin
+        result_stored <= result_stored - result_count_t'(1);
+      end
+      result_read_late <= result_read;
+    end
+  end
+
+  ion_ram_1r1w #(
+      .Depth(ResultDepth),
+      .Width(ResultWidth)
+  ) u_result_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (res_valid_i),
+      .wr_addr(result_write_pointer),
+      .wr_data(res_i),
+      .rd_en  (result_read),
+      .rd_addr(result_read_pointer),
+      .rd_data(result_read_data)
+  );
 
   ion_fifo #(
       .data_t(result_t),
-      .Depth (ResultDepth)
+      .Depth (2)
   ) u_results (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (res_valid_i),
-      .in_ready (result_in_ready),
-      .in_data  (res_i),
+      .in_valid (result_read_late),
+      .in_ready (result_queue_ready),
+      .in_data  (result_read_data),
       .out_valid(result_valid),
       .out_ready(result_pop),
       .out_data (result_head),
-      .count    ()
+      .count    (result_queue_count)
   );
 
   assign res_pop_o = result_pop;
@@ -480,6 +535,10 @@ module ion_merge_out
   ion_merge_out_results_room :
   assert property (res_valid_i |-> result_in_ready)
   else $error("ion_merge_out: result arrived with the buffer full");
+
+  ion_merge_out_results_queue :
+  assert property (result_read_late |-> result_queue_ready)
+  else $error("ion_merge_out: result read with its queue full");
 
   ion_merge_out_cpl_order :
   assert property (cpl_rsp_valid_i |-> cplw_valid && (cpl_rsp_job_i == cplw_head))

@@ -8,7 +8,7 @@ module ion_merge_tree
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  ion_slot_t                     slot_i,
+    input  ion_step_t                     slot_i,
     input  logic      [BankWordWidth-1:0] data_i,
     output logic                          res_valid_o,
     output logic      [  ResultWidth-1:0] res_o
@@ -21,105 +21,70 @@ module ion_merge_tree
   typedef logic [BankWordWidth-1:0] pairs_t;
 
   localparam word_t SignBit = 32'h8000_0000;
-  localparam int unsigned PosWidth = 2;
 
   // Operation in flight through the node lanes
   typedef struct packed {
-    logic                valid;
-    ion_level_e          level;
-    logic [PosWidth-1:0] pos;
-    ion_unit_e           unit;
-    logic                max_mode;
-    logic                present;
+    logic      valid;
+    ion_dest_e dest;
+    logic      normalize;
+    logic      max_mode;
+    logic      present;
   } tag_t;
 
   if (Cfg.lanes != Lanes || Cfg.partials != Partials) begin : gen_cfg_check
     $error("ion_merge_tree: configuration does not match the package sizes");
   end
 
-  // The leaf, pair and root issues of one period must use distinct cycles
-  function automatic logic [SlotCount-1:0] issue_slots(int unsigned level);
-    logic [SlotCount-1:0] slots;
-    slots = '0;
-    if (level == 0) begin
-      for (int unsigned leaf = 0; leaf < SlotCount / 2; leaf++) begin
-        slots[(2*leaf+1+ReadLatency)%SlotCount] = 1'b1;
-      end
-    end else if (level == 1) begin
-      for (int unsigned pair = 0; pair < SlotCount / 4; pair++) begin
-        slots[(4*pair+3+ReadLatency+NodeLatency)%SlotCount] = 1'b1;
-      end
-    end else begin
-      slots[(SlotCount+ReadLatency+2*NodeLatency)%SlotCount] = 1'b1;
-    end
-    return slots;
-  endfunction
-
-  if (((issue_slots(
-          0
-      ) & issue_slots(
-          1
-      )) != '0) || ((issue_slots(
-          0
-      ) & issue_slots(
-          2
-      )) != '0) || ((issue_slots(
-          1
-      ) & issue_slots(
-          2
-      )) != '0)) begin : gen_slot_check
-    $error("ion_merge_tree: node latency %0d makes issue slots collide", NodeLatency);
+  // The beat schedules count on this node latency
+  if (NodeLatency != 13) begin : gen_latency_check
+    $error("ion_merge_tree: beat schedules are laid out for a node latency of 13");
   end
-
-  function automatic logic is_top(ion_level_e level, ion_unit_e unit);
-    case (level)
-      LevelLeaf: return unit == Unit2;
-      LevelPair: return unit == Unit4;
-      default:   return 1'b1;
-    endcase
-  endfunction
 
   function automatic word_t plus_zero(word_t value);
     return (value == SignBit) ? '0 : value;
   endfunction
 
+  // Replace -0 by +0 in every sum and compensation, as a pass-through node does
+  function automatic pairs_t pass_pairs(pairs_t pairs);
+    pairs_t passed;
+    for (int unsigned word = 0; word < 2 * Lanes; word++) begin
+      passed[word*32+:32] = plus_zero(pairs[word*32+:32]);
+    end
+    return passed;
+  endfunction
+
   // Read data register
-  ion_slot_t read_slot;
+  ion_step_t step;
   pairs_t    read_pairs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_slot <= '0;
+      step <= '0;
     end else begin
-      read_slot <= slot_i;
+      step <= slot_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_i.valid && slot_i.present) begin
-      read_pairs <= data_i;
+    if (slot_i.read.valid) begin
+      read_pairs <= slot_i.read.normalize ? pass_pairs(data_i) : data_i;
     end
   end
 
   // Hold the left partial of a leaf
-  logic   leaf_left;
-  logic   leaf_right;
   logic   leaf_present;
   pairs_t leaf_pairs;
-
-  assign leaf_left  = read_slot.valid && (read_slot.unit != Unit1) && !read_slot.slot[0];
-  assign leaf_right = read_slot.valid && (read_slot.unit != Unit1) && read_slot.slot[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_present <= 1'b0;
-    end else if (leaf_left) begin
-      leaf_present <= read_slot.present;
+    end else if (step.read.valid && step.read.to_leaf) begin
+      leaf_present <= step.read.present;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (leaf_left && read_slot.present) begin
+    if (step.read.valid && step.read.to_leaf) begin
       leaf_pairs <= read_pairs;
     end
   end
@@ -172,30 +137,22 @@ module ion_merge_tree
 
   assign emerging = tag_pipe[NodeLatency-1];
 
-  // Route each result that is not a top value up the tree
+  // Route each node result to its hold or to the final addition
   logic emerging_top;
-  logic pair_left;
-  logic pair_right;
+  logic pair_load;
   logic root_left_load;
   logic root_right_load;
 
-  assign emerging_top = emerging.valid && is_top(emerging.level, emerging.unit);
-  assign pair_left = emerging.valid && !emerging_top && (emerging.level == LevelLeaf) &&
-      !emerging.pos[0];
-  assign pair_right = emerging.valid && !emerging_top && (emerging.level == LevelLeaf) &&
-      emerging.pos[0];
-  assign root_left_load = emerging.valid && !emerging_top && (emerging.level == LevelPair) &&
-      !emerging.pos[0];
-  assign root_right_load = emerging.valid && !emerging_top && (emerging.level == LevelPair) &&
-      emerging.pos[0];
+  assign emerging_top = emerging.valid && (emerging.dest == DestTop);
+  assign pair_load = emerging.valid && (emerging.dest == DestPair);
+  assign root_left_load = emerging.valid && (emerging.dest == DestRootLeft);
+  assign root_right_load = emerging.valid && (emerging.dest == DestRootRight);
 
   // Hold registers of the pair and root nodes
   logic   pair_present;
   pairs_t pair_pairs;
   logic   root_left_present;
   logic   root_right_present;
-  logic   root_pending;
-  logic   root_max;
   pairs_t root_left_pairs;
   pairs_t root_right_pairs;
 
@@ -204,10 +161,8 @@ module ion_merge_tree
       pair_present       <= 1'b0;
       root_left_present  <= 1'b0;
       root_right_present <= 1'b0;
-      root_pending       <= 1'b0;
-      root_max           <= 1'b0;
     end else begin
-      if (pair_left) begin
+      if (pair_load) begin
         pair_present <= emerging.present;
       end
       if (root_left_load) begin
@@ -215,77 +170,68 @@ module ion_merge_tree
       end
       if (root_right_load) begin
         root_right_present <= emerging.present;
-        root_max           <= emerging.max_mode;
       end
-      root_pending <= root_right_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pair_left && emerging.present) begin
+    if (pair_load) begin
       pair_pairs <= node_pairs;
     end
-    if (root_left_load && emerging.present) begin
+    if (root_left_load) begin
       root_left_pairs <= node_pairs;
     end
-    if (root_right_load && emerging.present) begin
-      root_right_pairs <= node_pairs;
+    if (root_right_load) begin
+      root_right_pairs <= emerging.normalize ? pass_pairs(node_pairs) : node_pairs;
     end
   end
 
-  // Issue at most one node a cycle
+  // Issue the node that the schedule names for this cycle
   always_comb begin
     issue_tag           = '0;
-    issue_left          = root_left_pairs;
-    issue_right         = root_right_pairs;
-    issue_left_present  = root_left_present;
-    issue_right_present = root_right_present;
-    if (leaf_right) begin
-      issue_tag.valid     = 1'b1;
-      issue_tag.level     = LevelLeaf;
-      issue_tag.pos       = read_slot.slot[SlotWidth-1:1];
-      issue_tag.unit      = read_slot.unit;
-      issue_tag.max_mode  = read_slot.max_mode;
-      issue_left          = leaf_pairs;
-      issue_right         = read_pairs;
-      issue_left_present  = leaf_present;
-      issue_right_present = read_slot.present;
-    end else if (pair_right) begin
-      issue_tag.valid     = 1'b1;
-      issue_tag.level     = LevelPair;
-      issue_tag.pos       = {1'b0, emerging.pos[1]};
-      issue_tag.unit      = emerging.unit;
-      issue_tag.max_mode  = emerging.max_mode;
-      issue_left          = pair_pairs;
-      issue_right         = node_pairs;
-      issue_left_present  = pair_present;
-      issue_right_present = emerging.present;
-    end else if (root_pending) begin
-      issue_tag.valid = 1'b1;
-      issue_tag.level = LevelRoot;
-      issue_tag.unit = Unit8;
-      issue_tag.max_mode = root_max;
+    issue_left          = node_pairs;
+    issue_right         = node_pairs;
+    issue_left_present  = emerging.present;
+    issue_right_present = emerging.present;
+    if (step.issue.left == LeftLeaf) begin
+      issue_left         = leaf_pairs;
+      issue_left_present = leaf_present;
+    end else if (step.issue.left == LeftPair) begin
+      issue_left         = pair_pairs;
+      issue_left_present = pair_present;
+    end else if (step.issue.left == LeftRoot) begin
+      issue_left         = root_left_pairs;
+      issue_left_present = root_left_present;
     end
-    issue_tag.present = issue_tag.valid && (issue_left_present || issue_right_present);
+    if (step.issue.right == RightRead) begin
+      issue_right         = read_pairs;
+      issue_right_present = step.read.present;
+    end else if (step.issue.right == RightRoot) begin
+      issue_right         = root_right_pairs;
+      issue_right_present = root_right_present;
+    end
+    issue_tag.valid     = step.issue.valid;
+    issue_tag.dest      = step.issue.dest;
+    issue_tag.normalize = step.issue.normalize;
+    issue_tag.max_mode  = step.issue.max_mode;
+    issue_tag.present   = step.issue.valid && (issue_left_present || issue_right_present);
   end
 
   assign issue_valid = issue_tag.valid;
 
   // Top values go to the final addition
-  // Every node above a unit that is smaller than the whole tree has an absent
-  // right input, so its value is normalized as a pass would do it.
-  logic      top_valid;
-  logic      top_from_read;
-  ion_unit_e top_unit;
-  logic      top_max;
-  logic      top_normalize;
-  pairs_t    top_pairs;
+  // A beat of up to four partials passes the root, and a lone partial
+  // passes every level, so their top values are normalized as a pass does.
+  logic   top_valid;
+  logic   top_from_read;
+  logic   top_max;
+  logic   top_normalize;
+  pairs_t top_pairs;
 
-  assign top_from_read = read_slot.valid && (read_slot.unit == Unit1);
+  assign top_from_read = step.read.valid && step.read.to_top;
   assign top_valid = top_from_read || emerging_top;
-  assign top_unit = top_from_read ? Unit1 : emerging.unit;
-  assign top_max = top_from_read ? read_slot.max_mode : emerging.max_mode;
-  assign top_normalize = !top_max && (top_unit != Unit8);
+  assign top_max = top_from_read ? step.read.max_mode : emerging.max_mode;
+  assign top_normalize = top_from_read ? step.read.normalize : emerging.normalize;
   assign top_pairs = top_from_read ? read_pairs : node_pairs;
 
   // Final addition, s + c, or s + (-0) in max mode, which returns s unchanged
@@ -342,9 +288,21 @@ module ion_merge_tree
   default clocking @(posedge clk);
   endclocking
 
-  ion_merge_tree_one_issue :
-  assert property ($onehot0({leaf_right, pair_right, root_pending}))
-  else $error("ion_merge_tree: two node issues in one cycle");
+  // Every operand that an issue names is there in its cycle
+  ion_merge_tree_read_operand :
+  assert property (step.issue.valid && (step.issue.right == RightRead) |-> step.read.valid)
+  else $error("ion_merge_tree: node issue without its read");
+
+  ion_merge_tree_node_operand :
+  assert property (step.issue.valid &&
+    ((step.issue.left == LeftNode) || (step.issue.right == RightNode)) |->
+    emerging.valid && (emerging.dest == DestNone))
+  else $error("ion_merge_tree: node issue without its node result");
+
+  ion_merge_tree_result_used :
+  assert property (emerging.valid && (emerging.dest == DestNone) |->
+    step.issue.valid && ((step.issue.left == LeftNode) || (step.issue.right == RightNode)))
+  else $error("ion_merge_tree: node result dropped");
 
   ion_merge_tree_one_top :
   assert property (!(top_from_read && emerging_top))
@@ -352,11 +310,11 @@ module ion_merge_tree
 
   ion_merge_tree_top_present :
   assert property (emerging_top |-> emerging.present)
-  else $error("ion_merge_tree: top value of a unit is absent");
+  else $error("ion_merge_tree: top value of a beat is absent");
 
   ion_merge_tree_read_present :
-  assert property (top_from_read |-> read_slot.present)
-  else $error("ion_merge_tree: single-slot unit without its partial");
+  assert property (top_from_read |-> step.read.present)
+  else $error("ion_merge_tree: single-partial beat without its partial");
 
   ion_merge_tree_tags_aligned :
   assert property (node_valid == {Lanes{emerging.valid}})
@@ -366,13 +324,35 @@ module ion_merge_tree
   assert property (final_valid == {Lanes{final_valid[0]}})
   else $error("ion_merge_tree: final adders out of step");
 
-  // A pair's left result is consumed before the next one arrives
-  ion_merge_tree_pair_order :
-  assert property (pair_left |=> !pair_left until_with pair_right)
-  else $error("ion_merge_tree: pair left input overwritten");
+  // Each hold is written once and read once, and never written while full
+  logic [HoldCount-1:0] hold_load;
+  logic [HoldCount-1:0] hold_use;
+  logic [HoldCount-1:0] hold_full;
 
-  ion_merge_tree_root_order :
-  assert property (root_left_load |=> !root_left_load until_with root_right_load)
-  else $error("ion_merge_tree: root left input overwritten");
+  assign hold_load = {
+    root_right_load, root_left_load, pair_load, step.read.valid && step.read.to_leaf
+  };
+  assign hold_use = {
+    step.issue.valid && (step.issue.right == RightRoot),
+    step.issue.valid && (step.issue.left == LeftRoot),
+    step.issue.valid && (step.issue.left == LeftPair),
+    step.issue.valid && (step.issue.left == LeftLeaf)
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_full <= '0;
+    end else begin
+      hold_full <= hold_load | (hold_full & ~hold_use);
+    end
+  end
+
+  ion_merge_tree_hold_used :
+  assert property ((hold_use & ~hold_full) == '0)
+  else $error("ion_merge_tree: issue from an empty hold register");
+
+  ion_merge_tree_hold_kept :
+  assert property ((hold_load & hold_full & ~hold_use) == '0)
+  else $error("ion_merge_tree: hold register overwritten before its issue");
 
 endmodule

@@ -926,7 +926,7 @@ module tb_accmerge;
     $display(
         "[tb_accmerge] throughput D=%0d rows=%0d: release %0.1f%% of %0d cycles (%0d stalls), merge %0.1f cycles a bag against %0d reads",
         dim, rows, utilization, cycles, stalls, per_bag, 8 * row_beats);
-    // Reads take eight slots a beat, plus the wait for an aligned slot and the free
+    // Bags of nine rows or more read eight partials a beat, plus the drain and the free
     if (merge_bags == 0 || per_bag > real'(8 * row_beats + 12)) begin
       fail($sformatf("merge of a %0d-row bag took %0.1f cycles", rows, per_bag));
     end else begin
@@ -938,6 +938,86 @@ module tb_accmerge;
       end else begin
         passed++;
       end
+    end
+  endtask
+
+  // Merge rate for bags of one size, from the spacing of bank frees
+  // Output is bfloat16, one write beat a result, so that the write channel
+  // does not set the pace. The rate is taken from the third free to the last.
+  task automatic merge_rate(input int unsigned dim, input int unsigned rows, output real per_bag);
+    localparam int unsigned Jobs = 2;
+    localparam int unsigned BagsPerJob = 12;
+    longint unsigned first_at;
+    longint unsigned last_at;
+    int unsigned frees;
+
+    set_pacing(0, 100, 100, 20, 0);
+    for (int unsigned index = 0; index < Jobs; index++) begin
+      job_spec job;
+      job = new_job("merge rate", ModeSum, FmtBf16, dim);
+      for (int unsigned bag_index = 0; bag_index < BagsPerJob; bag_index++) begin
+        job.bags.push_back(make_bag(job, BagNormal, rows, FlavorRandom));
+      end
+      post_job(job);
+    end
+
+    // Time every bank free until the last bag is merged
+    frees = 0;
+    first_at = 0;
+    last_at = 0;
+    while (frees < Jobs * BagsPerJob) begin
+      @(posedge clk);
+      if (bank_free) begin
+        frees++;
+        if (frees == 3) first_at = cycle;
+        last_at = cycle;
+      end
+    end
+    drain($sformatf("merge rate, D=%0d, %0d-row bags", dim, rows));
+    per_bag = real'(last_at - first_at) / real'(Jobs * BagsPerJob - 3);
+  endtask
+
+  // Cycles a beat for bags of one size, at 64 and 256 dimensions
+  // A bag may take a fixed allowance beyond its reads, for the accumulator
+  // drain and for the late read of a pass-through partial, which holds the
+  // bank a little longer. The steady-state cost of one more beat is the
+  // difference of the two sizes and must not exceed the reads of a beat.
+  task automatic phase_merge_rate(input int unsigned rows);
+    localparam int unsigned SmallDim = 64;
+    localparam int unsigned LargeDim = 256;
+    localparam int unsigned BagAllowance = 32;
+    localparam real SlopeAllowance = 0.25;
+    int unsigned reads;
+    real per_bag[2];
+    real slope;
+
+    reads = (rows < Partials) ? rows : Partials;
+    merge_rate(SmallDim, rows, per_bag[0]);
+    merge_rate(LargeDim, rows, per_bag[1]);
+    slope = (per_bag[1] - per_bag[0]) / real'((LargeDim - SmallDim) / Lanes);
+    $display(
+        "[tb_accmerge] merge rate of %0d-row bags: %0.1f cycles a bag at D=%0d, %0.1f at D=%0d, %0.2f cycles a beat against %0d reads",
+        rows, per_bag[0], SmallDim, per_bag[1], LargeDim, slope, reads);
+    for (int unsigned index = 0; index < 2; index++) begin
+      int unsigned beats;
+      beats = ((index == 0) ? SmallDim : LargeDim) / Lanes;
+      if (per_bag[index] > real'(reads * beats + BagAllowance)) begin
+        fail($sformatf(
+             "%0d-row bags of %0d beats take %0.1f cycles, above %0d reads a beat and %0d",
+             rows,
+             beats,
+             per_bag[index],
+             reads,
+             BagAllowance
+             ));
+      end else begin
+        passed++;
+      end
+    end
+    if (slope > real'(reads) + SlopeAllowance) begin
+      fail($sformatf("%0d-row bags merge at %0.2f cycles a beat, above %0d", rows, slope, reads));
+    end else begin
+      passed++;
     end
   endtask
 
@@ -1065,6 +1145,8 @@ module tb_accmerge;
     phase_throughput(128, 20, 1'b1);
     phase_throughput(64, 12, 1'b0);
     phase_throughput(256, 9, 1'b0);
+    $display("[tb_accmerge] merge rate of bags of 1 to 8 rows");
+    for (int unsigned rows = 1; rows <= Partials; rows++) phase_merge_rate(rows);
     $display("[tb_accmerge] reset in traffic");
     phase_reset();
 
