@@ -50,6 +50,11 @@ def copy_tree(root, target):
             shutil.copy2(source, os.path.join(target, name))
 
 
+def folded(text):
+    """The line with its white space folded, as the formatter may realign it."""
+    return " ".join(text.split())
+
+
 def apply_mutant(tree, row):
     """Plant the mutant in the copy; return the line it went to, or None."""
     path = os.path.join(tree, row["file"])
@@ -58,9 +63,10 @@ def apply_mutant(tree, row):
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
-    if not (0 < number <= len(lines) and lines[number - 1] == row["old"]):
-        # Follow a line that has moved, if it is still there once
-        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    old = folded(row["old"])
+    if not (0 < number <= len(lines) and folded(lines[number - 1]) == old):
+        # Follow a line that has moved or been reformatted, if it is still there once
+        matches = [index + 1 for index, text in enumerate(lines) if folded(text) == old]
         if len(matches) != 1:
             return None
         number = matches[0]
