@@ -15,6 +15,9 @@ MACRO_ARRAYS = [
     # Tokens take release queue entries of their own, so the queue holds 256
     # entries rather than one per tag
     ("Release queue", r"^u_rob\.u_queue$", 4),
+    # Short bags keep up to 16 merged results in flight; the tiles are 128
+    # deep, so 16 of their entries are used
+    ("Merge result buffer", r"^u_merge\.u_out\.u_result_ram$", 8),
 ]
 
 # Arrays of the storage plan that stay in flops: a pattern for the register
