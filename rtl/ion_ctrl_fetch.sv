@@ -69,8 +69,8 @@ module ion_ctrl_fetch
   logic       [      RingWidth-1:0] ring_q;
   logic       [      RingWidth-1:0] last_ring_q;
   logic       [                3:0] turn_left_q;
-  logic       [       SeqWidth-1:0] cons_q          [Rings];
-  count_t                           pending_q       [Rings];
+  logic       [       SeqWidth-1:0] cons_q               [Rings];
+  count_t                           pending_q            [Rings];
   count_t                           reserved_q;
   logic       [       SeqWidth-1:0] index_q;
   logic       [       SeqWidth-1:0] seq_q;
@@ -93,6 +93,9 @@ module ion_ctrl_fetch
   room_t                            setup_ring_room;
   logic       [  PageDescWidth-1:0] setup_page_slot;
   logic       [    PageDescWidth:0] setup_page_room;
+  count_t                           setup_register_limit;
+  count_t                           setup_ring_limit;
+  count_t                           setup_page_limit;
   count_t                           setup_count;
   logic                             ar_fire;
 
@@ -131,6 +134,11 @@ module ion_ctrl_fetch
     return (room > room_t'(QueueDepth)) ? count_t'(QueueDepth) : count_t'(room);
   endfunction
 
+  // Pick the smaller of two counts
+  function automatic count_t least(input count_t left, input count_t right);
+    return (right < left) ? right : left;
+  endfunction
+
   // Find rings that may fetch
   for (genvar ring = 0; ring < Rings; ring++) begin : gen_eligible
     assign eligible[ring] = ring_fetch_en_i[ring] && (ring_prod_i[ring] != cons_q[ring]);
@@ -164,15 +172,13 @@ module ion_ctrl_fetch
   assign setup_page_room = (PageDescWidth + 1)'(2 ** PageDescWidth) -
       (PageDescWidth + 1)'(setup_page_slot);
 
-  always_comb begin
-    setup_count = free_entries;
-    if (clip(RoomWidth'(turn_left_q)) < setup_count) setup_count = clip(RoomWidth'(turn_left_q));
-    if (clip(RoomWidth'(setup_posted)) < setup_count) setup_count = clip(RoomWidth'(setup_posted));
-    if (clip(setup_ring_room) < setup_count) setup_count = clip(setup_ring_room);
-    if (clip(RoomWidth'(setup_page_room)) < setup_count) begin
-      setup_count = clip(RoomWidth'(setup_page_room));
-    end
-  end
+  // Take the least of the limits as a tree
+  // The posted count and the ring room come last, through the ring select and a carry chain, so
+  // they are paired first and pass two compares rather than up to three in a chain.
+  assign setup_register_limit = least(free_entries, clip(RoomWidth'(turn_left_q)));
+  assign setup_ring_limit = least(clip(RoomWidth'(setup_posted)), clip(setup_ring_room));
+  assign setup_page_limit = least(setup_register_limit, clip(RoomWidth'(setup_page_room)));
+  assign setup_count = least(setup_ring_limit, setup_page_limit);
 
   assign ar_fire = desc_ar_valid_o && desc_ar_ready_i;
 

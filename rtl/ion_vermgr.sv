@@ -140,8 +140,12 @@ module ion_vermgr
 
   // Event queue
   logic                         drain_push;
-  logic                         drain_found;
-  table_t                       drain_table;
+  logic          [  Tables-1:0] pending_next;
+  logic          [  Tables-1:0] apply_onehot;
+  logic          [  Tables-1:0] after_onehot;
+  logic          [  Tables-1:0] next_onehot;
+  logic          [  Tables-1:0] drain_onehot_q;
+  table_t                       drain_table_q;
   logic                         event_push;
   ion_event_t                   event_in;
   logic                         event_in_ready;
@@ -265,29 +269,58 @@ module ion_vermgr
   end
 
   // Reserve the at-once events and drain them, lowest table first
-  always_comb begin
-    drain_found = 1'b0;
-    drain_table = '0;
+  // The lowest pending table is found a cycle ahead, so the event write starts at a register
+  // rather than behind a 64-bit priority search. A drain always takes the lowest pending table,
+  // so the one after it is the lowest of the others.
+  function automatic logic [Tables-1:0] lowest_one(input logic [Tables-1:0] bits);
+    return bits & (~bits + Tables'(1));
+  endfunction
+
+  function automatic table_t encode(input logic [Tables-1:0] onehot);
+    table_t index;
+    index = '0;
     for (int unsigned t = 0; t < Tables; t++) begin
-      if (!drain_found && retire_pending_q[t]) begin
-        drain_found = 1'b1;
-        drain_table = table_t'(t);
-      end
+      index = index | (onehot[t] ? table_t'(t) : '0);
+    end
+    return index;
+  endfunction
+
+  assign apply_onehot = lowest_one(at_once_q);
+  assign after_onehot = lowest_one(retire_pending_q & ~drain_onehot_q);
+
+  always_comb begin
+    pending_next = retire_pending_q;
+    next_onehot  = drain_onehot_q;
+    if (commit_apply) begin
+      pending_next = at_once_q;
+      next_onehot  = apply_onehot;
+    end else if (drain_push) begin
+      pending_next = retire_pending_q & ~drain_onehot_q;
+      next_onehot  = after_onehot;
     end
   end
 
-  assign drain_push = (commit_state_q == CommitDrain) && drain_found;
+  assign drain_push = (commit_state_q == CommitDrain) && (drain_onehot_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_pending_q <= '0;
-      reserved_q       <= '0;
+      drain_onehot_q   <= '0;
+      drain_table_q    <= '0;
+    end else begin
+      retire_pending_q <= pending_next;
+      drain_onehot_q   <= next_onehot;
+      drain_table_q    <= encode(next_onehot);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
     end else if (commit_apply) begin
-      retire_pending_q <= at_once_q;
-      reserved_q       <= count_t'(total_q);
+      reserved_q <= count_t'(total_q);
     end else if (drain_push) begin
-      retire_pending_q[drain_table] <= 1'b0;
-      reserved_q                    <= reserved_q - count_t'(1);
+      reserved_q <= reserved_q - count_t'(1);
     end
   end
 
@@ -492,8 +525,8 @@ module ion_vermgr
 
   always_comb begin
     if (drain_push) begin
-      event_in.table_id = drain_table;
-      event_in.gen      = gen_q[drain_table] - gen_t'(1);
+      event_in.table_id = drain_table_q;
+      event_in.gen      = gen_q[drain_table_q] - gen_t'(1);
     end else begin
       event_in.table_id = pick_table_q;
       event_in.gen      = pick_gen_q;
@@ -534,6 +567,14 @@ module ion_vermgr
   ion_vermgr_reserved_fits :
   assert property (32'(event_count) + 32'(reserved_q) <= Depth)
   else $error("ion_vermgr: reserved events exceed the free room");
+
+  ion_vermgr_drain_pick :
+  assert property (drain_onehot_q == lowest_one(retire_pending_q))
+  else $error("ion_vermgr: registered drain pick is not the lowest pending table");
+
+  ion_vermgr_drain_index :
+  assert property ((drain_onehot_q == '0) || drain_onehot_q[drain_table_q])
+  else $error("ion_vermgr: registered drain index differs from its one-hot pick");
 
   ion_vermgr_reserved_matches :
   assert property (32'(reserved_q) == $countones(retire_pending_q))
