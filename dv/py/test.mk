@@ -12,7 +12,9 @@ PY_RUN = PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 TOP_DUMP_DIR ?= $(abspath $(BUILD))/top
 TOP_DUMP_RUNS := smoke:smoke random-1:random random-2:random random-clean:random_clean \
 	order:order corners:corners commit-between-bags:commit_between_bags commits:commits \
-	errors:errors abort:abort util:util cancel:cancel
+	errors:errors abort:abort util:util cancel:cancel ring-ops:ring_ops \
+	invalid-behind-long:invalid_behind_long abort-commit:abort_commit desc-err:desc_err \
+	write-errs:write_errs
 
 # The cancelling stimulus, once the testbench has a test that loads it
 ifneq ($(filter top-stim,$(TESTS)),)

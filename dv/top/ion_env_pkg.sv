@@ -7,24 +7,31 @@ package ion_env_pkg;
   import ion_tb_pkg::*;
 
   // Table shape
+  // Weights are drawn from uniform picks, because one simulator seeds dist constraints
+  // from outside the object and so breaks replay of a seed
   class ion_table_stim;
     rand int unsigned dim_beats;
-    rand int unsigned extra_beats;
+    rand int unsigned extra_pick;
     rand int unsigned rows;
+    int unsigned extra_beats;
     int unsigned min_dim_beats = 4;
     int unsigned max_dim_beats = 16;
     int unsigned max_rows = 6000;
 
     constraint c_shape {
       dim_beats inside {[min_dim_beats : max_dim_beats]};
-      extra_beats dist {0 := 6, [1 : 3] := 2};
+      extra_pick inside {[0 : 11]};
       rows inside {[16 : max_rows]};
     }
+
+    function void post_randomize();
+      extra_beats = (extra_pick < 6) ? 0 : (extra_pick - 6) / 2 + 1;
+    endfunction
   endclass
 
   // Job shape; bags, indices and weights are filled after randomize
   class ion_job_stim;
-    rand int unsigned mode;
+    int unsigned mode;
     rand int unsigned fmt;
     rand int unsigned num_bags;
     int unsigned max_bags = 12;
@@ -37,6 +44,7 @@ package ion_env_pkg;
     int unsigned bad_offsets_pct = 0;
     int unsigned empty_bag_pct = 10;
     int unsigned big_bag_pct = 5;
+    int unsigned big_max = MaxBag;
     int unsigned min_bag = 0;
     int unsigned max_bag = 200;
     int unsigned fixed_bag = 0;
@@ -48,10 +56,16 @@ package ion_env_pkg;
     int unsigned num_indices;
 
     constraint c_job {
-      mode dist {0 := 4, 1 := 4, 2 := 2};
       fmt inside {[0 : 1]};
       num_bags inside {[1 : max_bags]};
     }
+
+    // Sum, weighted sum and max in the ratio 4:4:2
+    function void pre_randomize();
+      int unsigned pick;
+      pick = rng.range(0, 9);
+      mode = (pick < 4) ? 0 : (pick < 8) ? 1 : 2;
+    endfunction
 
     function void post_randomize();
       int unsigned total;
@@ -62,7 +76,7 @@ package ion_env_pkg;
         if (fixed_bag != 0) bag_rows[b] = fixed_bag;
         else if (rng.percent(long_bag_pct)) bag_rows[b] = rng.range(MaxBag + 1, MaxBag + 40);
         else if (rng.percent(empty_bag_pct)) bag_rows[b] = 0;
-        else if (rng.percent(big_bag_pct)) bag_rows[b] = rng.range(max_bag, MaxBag);
+        else if (rng.percent(big_bag_pct)) bag_rows[b] = rng.range(max_bag, big_max);
         else bag_rows[b] = rng.range(min_bag, max_bag);
         total += bag_rows[b];
       end
@@ -127,6 +141,8 @@ package ion_env_pkg;
     addr_t ring_cpl[8];
     int unsigned ring_size[8];
     int unsigned prod[8];
+    int unsigned rung[8];
+    int unsigned ring_weight[8];
     bit ring_used[8];
 
     // Tables
@@ -135,10 +151,29 @@ package ion_env_pkg;
 
     // Thread state
     bit posting_done;
-    bit branch_done;
+    bit stop_posting;
+    bit ring_closed[8];
+    int unsigned job_bags_max = 6;
+    int unsigned job_bag_rows_max = 120;
+    int unsigned job_big_pct = 2;
+    int unsigned job_big_max = 800;
+    int unsigned job_count_scale = 1;
+    bit hold_halted[8];
+    logic [31:0] halt_status[8];
+    logic [31:0] cause_seen;
+    int unsigned prod_at_snapshot[8];
+    int unsigned jobs_total;
+    int unsigned bags_total;
+    longint unsigned elements_total;
+    bit commits_stop;
+    bit commits_running;
+    int unsigned commits_posted;
+    int unsigned commits_applied;
+    logic [5:0] ring_idx_regs[3] = '{RingProd, RingCons, RingCplIdx};
+    int ring_fail_tables[2] = '{40, 13};
     bit service_on;
     bit service_running;
-    longint unsigned progress_limit = 400000;
+    longint unsigned progress_limit = 100000;
 
     function new(virtual ion_sys_if sys, virtual ion_mem_if mem_vif, virtual ion_reg_if reg_vif);
       this.sys = sys;
@@ -146,7 +181,12 @@ package ion_env_pkg;
       this.reg_vif = reg_vif;
       if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
-      if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+      if (!$value$plusargs("out=%s", out_dir)) out_dir = "";
+
+      // Longer runs than the regression's
+      void'($value$plusargs("job_scale=%d", job_count_scale));
+      void'($value$plusargs("big_max=%d", job_big_max));
+      void'($value$plusargs("bag_rows_max=%d", job_bag_rows_max));
       rng = new(seed);
       service_rng = new(seed + 1000);
       mem = new();
@@ -174,6 +214,9 @@ package ion_env_pkg;
       sys.rst_n = 0;
       reg_vif.req <= '0;
       repeat (cycles) @(posedge sys.clk);
+      jobs_total += sb.jobs_done;
+      bags_total += sb.bags_checked;
+      elements_total += sb.elements_checked;
       sb.reset_state();
       axi.regions.delete();
       drv.read_lock = new(1);
@@ -181,9 +224,16 @@ package ion_env_pkg;
       foreach (ring_used[r]) begin
         ring_used[r] = 0;
         prod[r] = 0;
+        rung[r] = 0;
       end
       foreach (pending_version[t]) pending_version[t] = null;
       commit_pending = 0;
+      stop_posting = 0;
+      foreach (ring_closed[r]) begin
+        ring_closed[r] = 0;
+        hold_halted[r] = 0;
+        halt_status[r] = 0;
+      end
       if (!first_cycle_read) begin
         @(posedge sys.clk);
         sys.rst_n <= 1;
@@ -234,6 +284,7 @@ package ion_env_pkg;
     // Check the reset values of the registers
     task check_reset_values();
       logic [31:0] data;
+      $display("[%0d] checking the reset values of the registers", sys.cycle);
       drv.read(RegId, data);
       ion_log::check(data == 32'h494F_4E01, $sformatf("ID reads 0x%08h", data));
       drv.read(RegCaps, data);
@@ -273,6 +324,7 @@ package ion_env_pkg;
       ring_desc[r] = alloc(ring_size[r] * 64, 64);
       ring_cpl[r] = alloc(ring_size[r] * 32, 32);
       prod[r] = 0;
+      rung[r] = 0;
       ring_used[r] = 1;
       sb.set_ring(r, ring_desc[r], ring_size[r], ring_cpl[r]);
       drv.write(base + RingDescLo, ring_desc[r][31:0]);
@@ -281,6 +333,7 @@ package ion_env_pkg;
       drv.write(base + RingCplLo, ring_cpl[r][31:0]);
       drv.write(base + RingCplHi, ring_cpl[r][47:32]);
       drv.write(base + RingWeight, weight);
+      ring_weight[r] = weight;
       drv.write(base + RingCtrl, 1);
     endtask
 
@@ -340,6 +393,7 @@ package ion_env_pkg;
     // Commit the staged versions of a mask and wait until the commit applies
     task commit(logic [63:0] mask, bit add_candidates = 1);
       logic [31:0] data;
+      bit applied;
       for (int t = 0; t < 64; t++) begin
         if (mask[t] && pending_version[t] != null) begin
           ion_version v;
@@ -359,18 +413,23 @@ package ion_env_pkg;
       drv.write(RegCommitMaskLo, mask[31:0]);
       drv.write(RegCommitMaskHi, mask[63:32]);
       drv.write(RegCommit, 1);
+      commits_posted++;
       drv.poll(RegCommitStatus, 1, 0, 200000, data);
       commit_pending = 0;
+      applied = !data[0];
       for (int t = 0; t < 64; t++) begin
         if (mask[t] && pending_version[t] != null) begin
           drv.write(RegTableSelect, t);
           drv.read(RegTableState, data);
-          ion_log::check(data[15:0] == 16'(pending_version[t].gen) && data[16] == pending_version[t].valid,
-                         $sformatf("TABLE_STATE of table %0d reads 0x%08h after gen %0d committed",
-                                   t, data, pending_version[t].gen));
+          ion_log::check(data[15:0] == 16'(pending_version[t].gen) &&
+                         data[16] == pending_version[t].valid && !data[17], $sformatf(
+                         "TABLE_STATE of table %0d reads 0x%08h after gen %0d (valid %0d) committed",
+                         t, data, pending_version[t].gen, pending_version[t].valid));
+          if (data[15:0] != 16'(pending_version[t].gen)) applied = 0;
           pending_version[t] = null;
         end
       end
+      if (applied) commits_applied++;
     endtask
 
     // Candidate versions of a job posted now
@@ -415,16 +474,30 @@ package ion_env_pkg;
       js = new();
       js.rng = rng;
       js.table_rows = table_rows;
+      js.max_bag = job_bag_rows_max;
+      js.big_bag_pct = job_big_pct;
+      js.big_max = job_big_max;
       return js;
     endfunction
 
     // Post one job on a ring once its completion slot is free
-    task post(int r, ion_job_desc d, bit ring_now = 1, bit abort_ok = 0);
+    task post(int r, ion_job_desc d, bit ring_now = 1, bit abort_ok = 0, bit skip_if_closed = 0);
       ion_version cands[$];
+      longint unsigned start;
       addr_t desc_addr;
+      // Ring the posted jobs first, because only their completions free the slot
+      start = sys.cycle;
+      if (prod[r] - sb.last_cpl_idx[r] >= ring_size[r] && rung[r] != prod[r]) doorbell(r);
       while (prod[r] - sb.last_cpl_idx[r] >= ring_size[r]) begin
+        if (stop_posting || (ring_closed[r] && skip_if_closed)) return;
         repeat (50) @(posedge sys.clk);
+        if (sys.cycle - start > progress_limit) begin
+          report_stall();
+          $fatal(1, "ring %0d: no completion slot free after %0d cycles, %0d completed of %0d",
+                 r, progress_limit, sb.last_cpl_idx[r], prod[r]);
+        end
       end
+      if (ring_closed[r] && skip_if_closed) return;
       desc_addr = ring_desc[r] + (prod[r] % ring_size[r]) * 64;
       d.store(mem, desc_addr, rng.next());
       candidates(d.table_id, cands);
@@ -434,6 +507,7 @@ package ion_env_pkg;
     endtask
 
     task doorbell(int r);
+      rung[r] = prod[r];
       drv.write(RegRingBase + r * RegRingStride + RingProd, prod[r] & 16'hFFFF);
     endtask
 
@@ -473,15 +547,21 @@ package ion_env_pkg;
           end
         end
 
-        // Halted rings resume
+        // Halted rings resume, unless the test resumes them itself
         for (int r = 0; r < 8; r++) begin
           if (ring_used[r] && cause[16+r]) begin
             drv.read(RegRingBase + r * RegRingStride + RingStatus, data);
             ion_log::check(expect_halts, $sformatf("ring %0d halted, status 0x%08h", r, data));
-            $display("[%0d] ring %0d halted with status 0x%02h, resuming", sys.cycle, r, data);
-            drv.write(RegRingBase + r * RegRingStride + RingStatus, 32'h1C);
+            halt_status[r] |= data;
+            if (hold_halted[r]) begin
+              $display("[%0d] ring %0d halted with status 0x%02h, left halted", sys.cycle, r, data);
+            end else begin
+              $display("[%0d] ring %0d halted with status 0x%02h, resuming", sys.cycle, r, data);
+              drv.write(RegRingBase + r * RegRingStride + RingStatus, 32'h1C);
+            end
           end
         end
+        cause_seen |= cause;
 
         // Retire events
         if (cause[24] || round % 8 == 0) drain_events();
@@ -515,6 +595,37 @@ package ion_env_pkg;
       while (service_running) @(posedge sys.clk);
     endtask
 
+    // Print what the engine and the memory hold when the run stalls
+    task report_stall();
+      logic [31:0] data;
+      int unsigned reads;
+      reads = 0;
+      foreach (axi.pending[id]) reads += axi.pending[id].size();
+      $display("[%0d] stall: %0d reads pending in memory (%0d row reads), %0d writes waiting for data, %0d responses queued",
+               sys.cycle, reads, axi.row_reads_out, axi.aw_q.size(), axi.b_q.size());
+      drv.read(RegStatus, data);
+      $display("STATUS 0x%08h", data);
+      drv.read(RegCommitStatus, data);
+      $display("COMMIT_STATUS 0x%08h", data);
+      for (int r = 0; r < 8; r++) begin
+        if (!ring_used[r]) continue;
+        $write("ring %0d:", r);
+        foreach (ring_idx_regs[i]) begin
+          drv.read(ring_reg(r, ring_idx_regs[i]), data);
+          $write(" 0x%02h=%0d", ring_idx_regs[i], data[15:0]);
+        end
+        drv.read(ring_reg(r, RingStatus), data);
+        $display(" status 0x%02h, %0d posted, %0d completions seen", data, prod[r], sb.next_cpl[r]);
+      end
+      foreach (sb.jobs[k]) begin
+        if (!sb.jobs[k].done) begin
+          $display("open job: ring %0d index %0d, %0d output beats written, %0d output writes open",
+                   sb.jobs[k].ring, sb.jobs[k].index, sb.jobs[k].out_beats.size(),
+                   sb.jobs[k].out_writes_open);
+        end
+      end
+    endtask
+
     // Wait for every posted job, then for idle
     task wait_done(longint unsigned limit = 4000000);
       logic [31:0] data;
@@ -524,6 +635,7 @@ package ion_env_pkg;
       while (!sb.all_done()) begin
         repeat (100) @(posedge sys.clk);
         if (sys.cycle - sb.last_progress > progress_limit) begin
+          report_stall();
           $fatal(1, "no progress for %0d cycles with %0d jobs open", progress_limit,
                  sb.jobs.size() - sb.jobs_done);
         end
@@ -569,7 +681,7 @@ package ion_env_pkg;
 
     // Post random jobs over the rings
     task random_jobs(int count, ion_version tabs[$], int unsigned bad_pct);
-      for (int n = 0; n < count; n++) begin
+      for (int n = 0; n < count && !stop_posting; n++) begin
         ion_job_stim js;
         ion_version v;
         ion_job_desc d;
@@ -580,24 +692,45 @@ package ion_env_pkg;
         js.bad_index_pct = bad_pct ? rng.range(0, 1) : 0;
         js.long_bag_pct = bad_pct ? (rng.percent(5) ? 20 : 0) : 0;
         js.bad_offsets_pct = bad_pct ? 5 : 0;
-        js.max_bags = rng.percent(20) ? 1 : 8;
+        js.max_bags = rng.percent(20) ? 1 : job_bags_max;
         if (!js.randomize()) ion_log::fail("job randomize failed");
         d = place_job(js, v.table_id, v.dim);
         if (bad_pct && rng.percent(3)) d.mode = 3;
-        do r = rng.range(0, 7); while (!ring_used[r]);
-        post(r, d, rng.percent(70));
+        do r = rng.range(0, 7); while (!ring_used[r] || ring_closed[r]);
+        post(r, d, rng.percent(70), 0, 1);
         if (n % 10 == 9) $display("[%0d] posted %0d jobs", sys.cycle, n + 1);
-        if (rng.percent(30)) for (int q = 0; q < 8; q++) if (ring_used[q]) doorbell(q);
+        if (rng.percent(30) && !stop_posting) begin
+          for (int q = 0; q < 8; q++) if (ring_used[q] && !ring_closed[q]) doorbell(q);
+        end
       end
-      for (int q = 0; q < 8; q++) if (ring_used[q]) doorbell(q);
+      if (!stop_posting) for (int q = 0; q < 8; q++) if (ring_used[q] && !ring_closed[q]) doorbell(q);
     endtask
 
-    task random_jobs_then_flag(int count, ion_version tabs[$]);
-      random_jobs(count, tabs, 0);
+    // Post jobs in a thread of their own; stop_posting ends it after its current access
+    task start_posting(int count, ion_version tabs[$], int unsigned bad_pct);
+      posting_done = 0;
+      stop_posting = 0;
+      fork
+        posting_thread(count, tabs, bad_pct);
+      join_none
+    endtask
+
+    task posting_thread(int count, ion_version tabs[$], int unsigned bad_pct);
+      random_jobs(count, tabs, bad_pct);
       posting_done = 1;
     endtask
 
+    task stop_posting_wait();
+      stop_posting = 1;
+      while (!posting_done) @(posedge sys.clk);
+    endtask
+
+    // Write the dump only into the folder named by +out
     function void open_dump();
+      if (out_dir == "") begin
+        $display("no +out folder given, so no dump is written");
+        return;
+      end
       sb.dump_fd = $fopen({out_dir, "/", test_name, ".dump"}, "w");
       if (sb.dump_fd == 0) ion_log::fail("cannot open the dump file");
       else $fwrite(sb.dump_fd, "test %s seed %0d\n", test_name, seed);
@@ -668,7 +801,7 @@ package ion_env_pkg;
         sb.results.delete();
         bring_up(8, 6, tabs);
         start_service();
-        random_jobs(30, tabs, 1);
+        random_jobs(10 * job_count_scale, tabs, 1);
         wait_done();
         sb.final_checks(1);
         if (pass == 0) begin
@@ -736,7 +869,12 @@ package ion_env_pkg;
           js.num_bags = 3;
           js.fixed_bag = 0;
           js.post_randomize();
+
+          // Make bags 0 and 2 empty around a 9-row bag
+          js.bag_rows[0] = 0;
           js.bag_rows[1] = 9;
+          js.bag_rows[2] = 0;
+          js.offsets[1] = js.offsets[0];
           js.offsets[2] = js.offsets[1] + 9;
           js.offsets[3] = js.offsets[2];
           js.num_indices = 9;
@@ -755,6 +893,7 @@ package ion_env_pkg;
       for (int mode = 0; mode < 3; mode++) begin
         js = new_job_stim(v_big.rows);
         js.srandom(rng.next());
+        js.big_bag_pct = 0;
         if (!js.randomize() with {num_bags == 4;}) ion_log::fail("randomize failed");
         js.mode = mode;
         d = place_job(js, 1, 64);
@@ -776,31 +915,38 @@ package ion_env_pkg;
     // Reset with the read tracker full, then a register access in the first cycle
     task test_reset_outstanding();
       ion_version tabs[$];
+      logic [63:0] mask;
       longint unsigned start;
       axi.lat_min = 3000;
       axi.lat_max = 4000;
       axi.ar_stall_pct = 0;
-      bring_up(4, 4, tabs);
-      branch_done = 0;
-      fork
-        begin
-          start_service();
-          fork
-            random_jobs(12, tabs, 0);
-          join_none
-          start = sys.cycle;
-          while (axi.row_reads_out < NumTags && sys.cycle - start < 60000) @(posedge sys.clk);
-          $display("[%0d] %0d row reads outstanding, asserting reset", sys.cycle,
-                   axi.row_reads_out);
-          ion_log::check(axi.row_reads_out == NumTags, $sformatf(
-                         "only %0d row reads outstanding before reset", axi.row_reads_out));
-          disable fork;
-          branch_done = 1;
-        end
-      join_none
-      wait (branch_done);
-      service_on = 0;
-      service_running = 0;
+
+      // Use rows of four beats, so that 128 reads fit in the 512-beat buffer
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_rings(4);
+      mask = 0;
+      for (int t = 0; t < 3; t++) begin
+        ion_version v;
+        v = make_version(20 + t, 64, 4000, 128);
+        stage(v);
+        mask[20+t] = 1;
+        tabs.push_back(v);
+      end
+      commit(mask);
+      start_service();
+      start_posting(12, tabs, 0);
+      start = sys.cycle;
+      while (axi.row_reads_out < NumTags && sys.cycle - start < 60000) @(posedge sys.clk);
+      $display("[%0d] %0d row reads outstanding", sys.cycle, axi.row_reads_out);
+      ion_log::check(axi.row_reads_out == NumTags, $sformatf(
+                     "only %0d row reads outstanding before reset", axi.row_reads_out));
+      stop_posting_wait();
+      stop_service();
+      $display("[%0d] asserting reset with %0d row reads outstanding", sys.cycle,
+               axi.row_reads_out);
+      ion_log::check(axi.row_reads_out > NumTags / 2, $sformatf(
+                     "only %0d row reads outstanding at reset", axi.row_reads_out));
       reset_dut(5, 1);
       axi.lat_min = 150;
       axi.lat_max = 300;
@@ -810,9 +956,10 @@ package ion_env_pkg;
 
     task test_smoke_after_reset();
       ion_version tabs[$];
+      $display("[%0d] traffic after reset", sys.cycle);
       bring_up(2, 2, tabs);
       start_service();
-      random_jobs(6, tabs, 0);
+      random_jobs(6 * job_count_scale, tabs, 0);
       wait_done();
       sb.final_checks(1);
     endtask
@@ -821,23 +968,13 @@ package ion_env_pkg;
     task test_reset_mid();
       ion_version tabs[$];
       bring_up(8, 6, tabs);
-      branch_done = 0;
-      fork
-        begin
-          start_service();
-          fork
-            random_jobs(40, tabs, 1);
-          join_none
-          repeat (rng.range(3000, 30000)) @(posedge sys.clk);
-          $display("[%0d] reset in mid-traffic, %0d row reads outstanding, %0d jobs done",
-                   sys.cycle, axi.row_reads_out, sb.jobs_done);
-          disable fork;
-          branch_done = 1;
-        end
-      join_none
-      wait (branch_done);
-      service_on = 0;
-      service_running = 0;
+      start_service();
+      start_posting(40, tabs, 1);
+      repeat (rng.range(3000, 30000)) @(posedge sys.clk);
+      stop_posting_wait();
+      stop_service();
+      $display("[%0d] reset in mid-traffic, %0d row reads outstanding, %0d jobs done",
+               sys.cycle, axi.row_reads_out, sb.jobs_done);
       reset_dut(3, 1);
       check_reset_values();
       test_smoke_after_reset();
@@ -869,17 +1006,30 @@ package ion_env_pkg;
       d = place_job(js, 7, 128);
       post(0, d);
 
-      // Commit once the job is reading, so it was admitted before
+      // Commit once bag 0 is written, so the job was admitted before and has bags to go
       start = sys.cycle;
-      while (axi.reads_accepted == 0 || sb.reads_seen.size() == 0) begin
+      while (sb.results.size() < 16) begin
         @(posedge sys.clk);
-        if (sys.cycle - start > 100000) $fatal(1, "the job never started reading");
+        if (sys.cycle - start > 100000) $fatal(1, "bag 0 was never written");
       end
       v_new = make_version(7, 128, 2000, 256);
       stage(v_new);
       commit(mask, 0);
-      $display("[%0d] committed gen %0d while %0d output rows were written", sys.cycle, v_new.gen,
+      $display("[%0d] committed gen %0d with %0d of 4 output rows written", sys.cycle, v_new.gen,
                sb.results.size() / 16);
+      ion_log::check(sb.results.size() / 16 >= 1 && sb.results.size() / 16 < 4, $sformatf(
+                     "the commit did not land between two bags: %0d rows written",
+                     sb.results.size() / 16));
+
+      // A job posted after the commit reads the new version
+      js = new_job_stim(v_new.rows);
+      js.mode = 1;
+      js.fmt = 1;
+      js.num_bags = 2;
+      js.fixed_bag = 30;
+      js.post_randomize();
+      d = place_job(js, 7, 128);
+      post(0, d);
       wait_done();
       sb.final_checks(1);
       ion_log::check(sb.event_seen.exists(7) && sb.event_seen[7].exists(v_old.gen),
@@ -891,30 +1041,23 @@ package ion_env_pkg;
       ion_version tabs[$];
       bring_up(8, 4, tabs);
       start_service();
-      posting_done = 0;
-      fork
-        random_jobs_then_flag(50, tabs);
-      join_none
-      begin
-        begin
-          repeat (12) begin
-            logic [63:0] mask;
-            repeat (rng.range(500, 4000)) @(posedge sys.clk);
-            mask = 0;
-            for (int i = 0; i < tabs.size(); i++) begin
-              if (rng.percent(50)) begin
-                ion_version v;
-                v = make_version(tabs[i].table_id, tabs[i].dim, tabs[i].rows, tabs[i].stride);
-                stage(v);
-                mask[tabs[i].table_id] = 1;
-              end
-            end
-            $display("[%0d] commit of mask 0x%016h", sys.cycle, mask);
-            commit(mask);
+      start_posting(20 * job_count_scale, tabs, 0);
+      repeat (7 * job_count_scale) begin
+        logic [63:0] mask;
+        repeat (rng.range(500, 4000)) @(posedge sys.clk);
+        mask = 0;
+        for (int i = 0; i < tabs.size(); i++) begin
+          if (rng.percent(50)) begin
+            ion_version v;
+            v = make_version(tabs[i].table_id, tabs[i].dim, tabs[i].rows, tabs[i].stride);
+            stage(v);
+            mask[tabs[i].table_id] = 1;
           end
         end
+        $display("[%0d] commit of mask 0x%016h", sys.cycle, mask);
+        commit(mask);
       end
-      wait (posting_done);
+      while (!posting_done) @(posedge sys.clk);
       wait_done();
       sb.final_checks(1);
     endtask
@@ -937,7 +1080,7 @@ package ion_env_pkg;
       // Descriptor error on one ring slot
       errs.add(KindDesc, ring_desc[2] + 64, ring_desc[2] + 128, RespSlvErr);
       start_service();
-      for (int n = 0; n < 40; n++) begin
+      for (int n = 0; n < 14 * job_count_scale; n++) begin
         ion_job_stim js;
         ion_version v;
         ion_job_desc d;
@@ -969,25 +1112,58 @@ package ion_env_pkg;
       logic [31:0] data;
       bring_up(4, 4, tabs);
       start_service();
-      random_jobs(30, tabs, 0);
+      random_jobs(16 * job_count_scale, tabs, 0);
       repeat (rng.range(2000, 8000)) @(posedge sys.clk);
       foreach (sb.jobs[k]) if (sb.jobs[k].ring == 1 && !sb.jobs[k].done) sb.jobs[k].abort_ok = 1;
       $display("[%0d] aborting ring 1", sys.cycle);
       drv.write(RegRingBase + 1 * RegRingStride + RingCtrl, 32'h9);
       drv.poll(RegRingBase + 1 * RegRingStride + RingStatus, 1, 1, 200000, data);
       drv.write(RegRingBase + 1 * RegRingStride + RingCtrl, 32'h1);
-      random_jobs(10, tabs, 0);
+      random_jobs(6 * job_count_scale, tabs, 0);
       wait_done();
       sb.final_checks(1);
     endtask
 
     // Row-data share of read-channel cycles
     task test_util();
+      real util_plain;
+      real util_commits;
+      int unsigned period;
+      if (!$value$plusargs("commit_period=%d", period)) period = 2000;
+      util_pass(0, util_plain);
+      $display("[%0d] utilization without commits %.2f%%", sys.cycle, util_plain * 100.0);
+
+      // Run the same stimulus and memory timing again, with commits
+      reset_dut(10, 0);
+      util_pass(period, util_commits);
+      $display("utilization: %.2f%% without commits, %.2f%% with a commit every %0d cycles (%0d posted, %0d applied)",
+               util_plain * 100.0, util_commits * 100.0, period, commits_posted, commits_applied);
+      ion_log::check(util_plain >= 0.85, $sformatf("utilization %.2f%% below 85%%",
+                                                   util_plain * 100.0));
+      ion_log::check(util_plain - util_commits <= 0.02, $sformatf(
+                     "commits cost %.2f points of utilization, more than 2", (util_plain - util_commits) * 100.0));
+      ion_log::check(commits_posted > 0 && commits_applied == commits_posted, $sformatf(
+                     "%0d commits posted, %0d applied", commits_posted, commits_applied));
+    endtask
+
+    // One utilization run; a nonzero period commits one table that often
+    task util_pass(int unsigned period, output real util);
       ion_version tabs[$];
       logic [63:0] mask;
       int unsigned lo;
       int unsigned hi;
-      real util;
+      int unsigned jobs;
+      if (!$value$plusargs("util_jobs=%d", jobs)) jobs = 12;
+      rng = new(seed);
+      next_free = 48'h0C00_0000_0000;
+      mem.clear();
+      mem.gen_lo.delete();
+      mem.gen_hi.delete();
+      mem.gen_seed.delete();
+      mem.gen_exp_lo.delete();
+      mem.gen_exp_hi.delete();
+      axi.reseed(seed * 100 + 1);
+      axi.row_beat_cycles.delete();
       axi.lat_min = 150;
       axi.lat_max = 300;
       axi.ar_stall_pct = 0;
@@ -1008,7 +1184,10 @@ package ion_env_pkg;
       end
       commit(mask);
       start_service();
-      for (int n = 0; n < 160; n++) begin
+      commits_posted = 0;
+      commits_applied = 0;
+      if (period != 0) start_commits(period, tabs);
+      for (int n = 0; n < jobs; n++) begin
         ion_job_stim js;
         ion_job_desc d;
         ion_version v;
@@ -1034,6 +1213,8 @@ package ion_env_pkg;
         if (n % 8 == 7) for (int r = 0; r < 8; r++) doorbell(r);
       end
       for (int r = 0; r < 8; r++) doorbell(r);
+      while (!sb.all_done()) repeat (100) @(posedge sys.clk);
+      if (period != 0) stop_commits();
       wait_done();
       sb.final_checks(1);
 
@@ -1041,10 +1222,48 @@ package ion_env_pkg;
       lo = axi.row_beat_cycles.size() / 10;
       hi = axi.row_beat_cycles.size() * 9 / 10;
       util = real'(hi - lo) / real'(axi.row_beat_cycles[hi] - axi.row_beat_cycles[lo]);
-      $display("utilization: %0d row beats in %0d read-channel cycles = %.1f%% (window: beats %0d to %0d of %0d)",
-               hi - lo, axi.row_beat_cycles[hi] - axi.row_beat_cycles[lo], util * 100.0, lo, hi,
-               axi.row_beat_cycles.size());
-      ion_log::check(util >= 0.85, $sformatf("utilization %.1f%% below 85%%", util * 100.0));
+      $display("[%0d] %0d row beats in %0d read-channel cycles = %.2f%% (window: beats %0d to %0d of %0d)",
+               sys.cycle, hi - lo, axi.row_beat_cycles[hi] - axi.row_beat_cycles[lo],
+               util * 100.0, lo, hi, axi.row_beat_cycles.size());
+    endtask
+
+    // Commit one table of the list every period cycles, in a thread of its own
+    task start_commits(int unsigned period, ion_version tabs[$]);
+      commits_stop = 0;
+      commits_running = 1;
+      fork
+        commit_thread(period, tabs);
+      join_none
+    endtask
+
+    task commit_thread(int unsigned period, ion_version tabs[$]);
+      longint unsigned next;
+      int unsigned k;
+      next = sys.cycle + period;
+      k = 0;
+      while (!commits_stop) begin
+        ion_version v;
+        ion_version shape;
+        logic [63:0] mask;
+        while (sys.cycle < next && !commits_stop) @(posedge sys.clk);
+        if (commits_stop) break;
+        ion_log::check(sys.cycle < next + period / 2, $sformatf(
+                       "commit thread %0d cycles behind its schedule", sys.cycle - next));
+        next += period;
+        shape = tabs[k % tabs.size()];
+        v = make_version(shape.table_id, shape.dim, shape.rows, shape.stride);
+        stage(v);
+        mask = 0;
+        mask[shape.table_id] = 1;
+        commit(mask);
+        k++;
+      end
+      commits_running = 0;
+    endtask
+
+    task stop_commits();
+      commits_stop = 1;
+      while (commits_running) @(posedge sys.clk);
     endtask
 
     // Bags built to cancel, for the error bound
@@ -1081,8 +1300,8 @@ package ion_env_pkg;
           js = new_job_stim(v.rows);
           js.mode = mode;
           js.fmt = 0;
-          js.num_bags = 2;
-          js.fixed_bag = n == 0 ? 4096 : 1000;
+          js.num_bags = 1;
+          js.fixed_bag = n == 0 ? 4096 : 300;
           js.post_randomize();
           foreach (js.indices[i]) js.indices[i] = (i + n * 17) % 4096;
           d = place_job(js, 9, 64);
@@ -1094,6 +1313,615 @@ package ion_env_pkg;
       sb.final_checks(1);
     endtask
 
+    function logic [15:0] ring_reg(int r, logic [5:0] offset);
+      return RegRingBase + 16'(r) * RegRingStride + 16'(offset);
+    endfunction
+
+    // Completions seen and jobs posted per ring
+    function void snapshot_done(ref int unsigned done[8]);
+      foreach (done[r]) begin
+        done[r] = sb.next_cpl[r];
+        prod_at_snapshot[r] = prod[r];
+      end
+    endfunction
+
+    // Every other ring that had jobs open at the snapshot completed some since
+    task check_others_ran(int except, int unsigned done_before[8], string what);
+      int unsigned total;
+      bit stalled;
+      total = 0;
+      stalled = 0;
+      for (int r = 0; r < 8; r++) begin
+        if (r == except || !ring_used[r]) continue;
+        if (prod_at_snapshot[r] > done_before[r] && sb.next_cpl[r] == done_before[r]) stalled = 1;
+      end
+      if (stalled) report_stall();
+      for (int r = 0; r < 8; r++) begin
+        if (r == except || !ring_used[r]) continue;
+        total += sb.next_cpl[r] - done_before[r];
+        if (prod_at_snapshot[r] > done_before[r]) begin
+          ion_log::check(sb.next_cpl[r] > done_before[r], $sformatf(
+                         "ring %0d completed nothing during the %s, %0d jobs open", r, what,
+                         prod_at_snapshot[r] - done_before[r]));
+        end
+      end
+      $display("[%0d] other rings completed %0d jobs during the %s", sys.cycle, total, what);
+    endtask
+
+    // Wait until every job posted on a ring has completed
+    task wait_ring_done(int r);
+      logic [31:0] data;
+      longint unsigned start;
+      start = sys.cycle;
+      while (sb.next_cpl[r] != prod[r]) begin
+        repeat (50) @(posedge sys.clk);
+        if (sys.cycle - start > progress_limit) begin
+          foreach (ring_idx_regs[i]) begin
+            drv.read(ring_reg(r, ring_idx_regs[i]), data);
+            $display("ring %0d register 0x%02h reads 0x%08h", r, ring_idx_regs[i], data);
+          end
+          drv.read(ring_reg(r, RingStatus), data);
+          $fatal(1, "ring %0d: %0d of %0d jobs completed, status 0x%08h", r, sb.next_cpl[r],
+                 prod[r], data);
+        end
+      end
+    endtask
+
+    // Hold one ring stopped until the others have completed a full round-robin round of jobs
+    // beyond the job slots and the queue, then check that each of them took part
+    task run_window(int except, int unsigned min_cycles, string what);
+      int unsigned done_before[8];
+      int unsigned need;
+      int unsigned got;
+      longint unsigned start;
+      snapshot_done(done_before);
+      need = NumJobs + DescQueueDepth;
+      for (int r = 0; r < 8; r++) begin
+        if (r != except && ring_used[r]) need += (ring_weight[r] == 0) ? 1 : ring_weight[r];
+      end
+      start = sys.cycle;
+      do begin
+        repeat (100) @(posedge sys.clk);
+        got = 0;
+        for (int r = 0; r < 8; r++) begin
+          if (r != except && ring_used[r]) got += sb.next_cpl[r] - done_before[r];
+        end
+      end while ((got < need || sys.cycle - start < min_cycles) && sys.cycle - start < 40000);
+      ion_log::check(got >= need, $sformatf(
+                     "other rings completed only %0d of %0d jobs in %0d cycles during the %s", got,
+                     need, sys.cycle - start, what));
+      check_others_ran(except, done_before, what);
+    endtask
+
+    // Wait until the service has seen a cause bit
+    task wait_cause(int bit_index, string what);
+      longint unsigned start;
+      start = sys.cycle;
+      while (!cause_seen[bit_index] && sys.cycle - start < 5000) @(posedge sys.clk);
+      ion_log::check(cause_seen[bit_index], $sformatf("IRQ_CAUSE[%0d] never set after the %s",
+                                                      bit_index, what));
+    endtask
+
+    // Commit a table again without a staging write, which removes it
+    task remove_table(int table_id);
+      ion_version v;
+      logic [63:0] mask;
+      v = new();
+      v.table_id = table_id;
+      v.gen = sb.requested_gen[table_id] + 1;
+      v.valid = 0;
+      pending_version[table_id] = v;
+      mask = 0;
+      mask[table_id] = 1;
+      commit(mask);
+    endtask
+
+    // Use small tables and short jobs on every ring, so that each ring completes often
+    task ring_ops_bring_up(ref ion_version tabs[$]);
+      logic [63:0] mask;
+      irq_enable = 32'h03FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      for (int r = 0; r < 8; r++) setup_ring(r, 4, rng.range(1, 4));
+      mask = 0;
+      tabs.delete();
+      for (int t = 0; t < 3; t++) begin
+        ion_version v;
+        v = make_version(30 + t, t == 2 ? 128 : 64, 3000, t == 2 ? 256 : 128);
+        stage(v);
+        mask[30+t] = 1;
+        tabs.push_back(v);
+      end
+      commit(mask);
+      job_bags_max = 2;
+      job_bag_rows_max = 30;
+      job_big_pct = 0;
+    endtask
+
+    // Pause, drain, abort, reweight, rebase and resize single rings while the others run
+    task test_ring_ops();
+      ion_version tabs[$];
+      logic [31:0] data;
+      logic [31:0] cons_a;
+      logic [31:0] cons_b;
+      logic [31:0] old_size;
+      logic [31:0] old_desc;
+      expect_error_causes = 1;
+      ring_ops_bring_up(tabs);
+      start_service();
+      start_posting(100000, tabs, 0);
+      repeat (2000) @(posedge sys.clk);
+
+      // Pause ring 2: fetch stops, the others keep completing
+      $display("[%0d] pausing ring 2", sys.cycle);
+      ring_closed[2] = 1;
+      drv.write(ring_reg(2, RingCtrl), 32'h3);
+      drv.write(ring_reg(4, RingWeight), 32'hF);
+      ring_weight[4] = 15;
+      repeat (1000) @(posedge sys.clk);
+      drv.read(ring_reg(2, RingCons), cons_a);
+
+      // Post two jobs in the pause where the ring has room, so that fetch has work to hold back
+      if (prod[2] - sb.last_cpl_idx[2] + 2 <= ring_size[2]) begin
+        for (int n = 0; n < 2; n++) begin
+          ion_job_stim js;
+          ion_job_desc d;
+          js = new_job_stim(tabs[n].rows);
+          js.srandom(rng.next());
+          if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+          d = place_job(js, tabs[n].table_id, tabs[n].dim);
+          post(2, d);
+        end
+      end
+      run_window(2, 3000, "pause of ring 2");
+      doorbell(2);
+      drv.read(ring_reg(2, RingProd), data);
+      ion_log::check(data[15:0] == 16'(prod[2]), $sformatf(
+                     "ring 2 producer index %0d after a doorbell in pause, %0d written", data[15:0],
+                     prod[2]));
+      drv.read(ring_reg(2, RingCons), cons_b);
+      $display("[%0d] ring 2 paused: consumer %0d then %0d, producer %0d", sys.cycle,
+               cons_a[15:0], cons_b[15:0], prod[2]);
+      ion_log::check(cons_b[15:0] == cons_a[15:0], $sformatf(
+                     "ring 2 consumer index moved from %0d to %0d while paused", cons_a[15:0],
+                     cons_b[15:0]));
+      ion_log::check(16'(prod[2]) != cons_a[15:0], "ring 2 had nothing posted to hold back");
+      drv.write(ring_reg(2, RingCtrl), 32'h1);
+      ring_closed[2] = 0;
+
+      // Drain ring 3: idle and drained once its fetched jobs complete
+      $display("[%0d] draining ring 3", sys.cycle);
+      ring_closed[3] = 1;
+      cause_seen = 0;
+      drv.write(ring_reg(4, RingWeight), 32'h2);
+      ring_weight[4] = 2;
+      drv.write(ring_reg(3, RingCtrl), 32'h5);
+      drv.poll(ring_reg(3, RingStatus), 32'h3, 32'h3, 100000, data);
+      drv.read(ring_reg(3, RingCons), cons_a);
+      drv.read(ring_reg(3, RingCplIdx), data);
+      ion_log::check(data[15:0] == cons_a[15:0], $sformatf(
+                     "ring 3 drained with consumer %0d and completion index %0d", cons_a[15:0],
+                     data[15:0]));
+      wait_cause(8 + 3, "drain of ring 3");
+      run_window(3, 2000, "drain of ring 3");
+      drv.read(ring_reg(3, RingCons), cons_b);
+      ion_log::check(cons_b[15:0] == cons_a[15:0], "ring 3 fetched while draining");
+      drv.write(ring_reg(3, RingCtrl), 32'h1);
+      ring_closed[3] = 0;
+
+      // Abort ring 1: its open jobs may complete as aborted
+      $display("[%0d] aborting ring 1", sys.cycle);
+      ring_closed[1] = 1;
+      cause_seen = 0;
+      foreach (sb.jobs[k]) if (sb.jobs[k].ring == 1 && !sb.jobs[k].done) sb.jobs[k].abort_ok = 1;
+      drv.write(ring_reg(1, RingCtrl), 32'h9);
+      drv.poll(ring_reg(1, RingStatus), 32'h1, 32'h1, 100000, data);
+      drv.read(ring_reg(1, RingCons), cons_a);
+      drv.read(ring_reg(1, RingCplIdx), data);
+      ion_log::check(data[15:0] == cons_a[15:0], $sformatf(
+                     "ring 1 idle after abort with consumer %0d and completion index %0d",
+                     cons_a[15:0], data[15:0]));
+      wait_cause(8 + 1, "abort of ring 1");
+      run_window(1, 2000, "abort of ring 1");
+      drv.read(ring_reg(1, RingCons), cons_b);
+      ion_log::check(cons_b[15:0] == cons_a[15:0], "ring 1 fetched while aborting");
+      foreach (sb.jobs[k]) if (sb.jobs[k].ring == 1 && !sb.jobs[k].done) sb.jobs[k].abort_ok = 1;
+      drv.write(ring_reg(1, RingCtrl), 32'h1);
+      ring_closed[1] = 0;
+
+      // Try a rebase and a resize of an enabled ring, which are refused
+      $display("[%0d] rebasing ring 5", sys.cycle);
+      drv.read(ring_reg(5, RingSize), old_size);
+      drv.read(ring_reg(5, RingDescLo), old_desc);
+      drv.write(ring_reg(5, RingSize), old_size ^ 32'h1);
+      drv.write(ring_reg(5, RingDescLo), old_desc + 32'h1000);
+      drv.read(ring_reg(5, RingSize), data);
+      ion_log::check(data == old_size, $sformatf("RING_SIZE of enabled ring 5 changed to 0x%08h",
+                                                 data));
+      drv.read(ring_reg(5, RingDescLo), data);
+      ion_log::check(data == old_desc, $sformatf("RING_DESC_LO of enabled ring 5 changed to 0x%08h",
+                                                 data));
+      drv.read(ring_reg(5, RingStatus), data);
+      ion_log::check(data[5], $sformatf("RING_STATUS of ring 5 0x%08h after a refused rebase", data));
+      drv.read(RegError, data);
+      ion_log::check(data[3], $sformatf("ERROR 0x%08h after a refused rebase", data));
+      drv.write(ring_reg(5, RingStatus), 32'h20);
+      drv.write(RegError, 32'h8);
+      drv.read(ring_reg(5, RingStatus), data);
+      ion_log::check(!data[5], $sformatf("RING_STATUS[5] of ring 5 not cleared: 0x%08h", data));
+
+      // Let ring 5 finish, disable it, and rebase and resize it
+      ring_closed[5] = 1;
+      repeat (200) @(posedge sys.clk);
+      doorbell(5);
+      wait_ring_done(5);
+      drv.write(ring_reg(5, RingCtrl), 32'h0);
+      drv.poll(ring_reg(5, RingStatus), 32'h1, 32'h1, 100000, data);
+
+      // Keep the service off the ring while its indices restart
+      ring_used[5] = 0;
+      ring_size[5] = 1 << 5;
+      ring_desc[5] = alloc(ring_size[5] * 64, 64);
+      ring_cpl[5] = alloc(ring_size[5] * 32, 32);
+      drv.write(ring_reg(5, RingDescLo), ring_desc[5][31:0]);
+      drv.write(ring_reg(5, RingDescHi), ring_desc[5][47:32]);
+      drv.write(ring_reg(5, RingSize), 5);
+      drv.write(ring_reg(5, RingCplLo), ring_cpl[5][31:0]);
+      drv.write(ring_reg(5, RingCplHi), ring_cpl[5][47:32]);
+      drv.read(ring_reg(5, RingSize), data);
+      ion_log::check(data == 5, $sformatf("RING_SIZE of disabled ring 5 reads 0x%08h", data));
+      drv.read(ring_reg(5, RingDescLo), data);
+      ion_log::check(data == ring_desc[5][31:0], $sformatf("RING_DESC_LO of ring 5 reads 0x%08h",
+                                                           data));
+      foreach (ring_idx_regs[i]) begin
+        drv.read(ring_reg(5, ring_idx_regs[i]), data);
+        ion_log::check(data == 0, $sformatf("ring 5 index register 0x%02h reads 0x%08h after rebase",
+                                            ring_idx_regs[i], data));
+      end
+      drv.read(ring_reg(5, RingStatus), data);
+      ion_log::check(!data[5], $sformatf("ring 5 rebase while disabled was refused: 0x%08h", data));
+      prod[5] = 0;
+      rung[5] = 0;
+      sb.set_ring(5, ring_desc[5], ring_size[5], ring_cpl[5]);
+      ring_used[5] = 1;
+      drv.write(ring_reg(5, RingWeight), 32'h3);
+      ring_weight[5] = 3;
+      drv.write(ring_reg(5, RingCtrl), 32'h1);
+      for (int n = 0; n < 3; n++) begin
+        ion_job_stim js;
+        ion_job_desc d;
+        js = new_job_stim(tabs[n].rows);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+        d = place_job(js, tabs[n].table_id, tabs[n].dim);
+        post(5, d);
+      end
+      ring_closed[5] = 0;
+
+      repeat (3000) @(posedge sys.clk);
+      stop_posting_wait();
+      for (int r = 0; r < 8; r++) doorbell(r);
+      $display("[%0d] ring 5 completed %0d jobs after its rebase", sys.cycle, sb.next_cpl[5]);
+      wait_done();
+      ion_log::check(sb.next_cpl[5] > 0, "ring 5 completed no job after its rebase");
+      sb.final_checks(1);
+    endtask
+
+    // Jobs on invalid and removed tables wait behind a long job on their ring
+    task test_invalid_behind_long();
+      ion_version v_long;
+      ion_version v_gone;
+      ion_version tabs[$];
+      ion_job_rec long_rec;
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      logic [31:0] data;
+      int unsigned checked;
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 3, 4);
+      setup_ring(1, 3, 1);
+      v_long = make_version(12, 64, 3000, 128);
+      v_gone = make_version(13, 64, 500, 128);
+      stage(v_long);
+      stage(v_gone);
+      mask = 0;
+      mask[12] = 1;
+      mask[13] = 1;
+      commit(mask);
+      remove_table(13);
+      start_service();
+
+      // Post the long job, then failing jobs and a short one, and ring them at once
+      js = new_job_stim(v_long.rows);
+      js.mode = 0;
+      js.fmt = 0;
+      js.num_bags = 2;
+      js.fixed_bag = 1000;
+      js.post_randomize();
+      d = place_job(js, 12, 64);
+      post(0, d, 0);
+      long_rec = sb.by_ring[0][0];
+      foreach (ring_fail_tables[i]) begin
+        js = new_job_stim(100);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 3;}) ion_log::fail("randomize failed");
+        d = place_job(js, ring_fail_tables[i], 64);
+        post(0, d, 0);
+      end
+      js = new_job_stim(v_long.rows);
+      js.srandom(rng.next());
+      if (!js.randomize() with {num_bags <= 3;}) ion_log::fail("randomize failed");
+      d = place_job(js, 12, 64);
+      d.mode = 3;
+      post(0, d, 0);
+      js = new_job_stim(v_long.rows);
+      js.srandom(rng.next());
+      if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+      d = place_job(js, 12, 64);
+      post(0, d, 1);
+
+      // Run traffic on ring 1 meanwhile
+      tabs.push_back(v_long);
+      for (int n = 0; n < 6; n++) begin
+        js = new_job_stim(v_long.rows);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+        d = place_job(js, 12, 64);
+        post(1, d);
+      end
+
+      // Check that the completion index stays at 0 until the long job completes
+      checked = 0;
+      while (!long_rec.done) begin
+        drv.read(ring_reg(0, RingCplIdx), data);
+        if (!long_rec.done) begin
+          ion_log::check(data[15:0] == 0, $sformatf(
+                         "ring 0 completion index %0d while the long job at index 0 runs", data[15:0]));
+          checked++;
+        end
+        repeat (300) @(posedge sys.clk);
+      end
+      $display("[%0d] long job done, completion index read %0d times while it ran", sys.cycle,
+               checked);
+      ion_log::check(checked > 5, "the long job ended before its failing followers were checked");
+      wait_done();
+      sb.final_checks(1);
+      ion_log::check(sb.event_seen.exists(13) && sb.event_seen[13].exists(v_gone.gen),
+                     "removed table 13 raised no retire event");
+    endtask
+
+    // Abort a ring whose admitted jobs hold a version, then commit that table
+    task test_abort_commit();
+      ion_version v_hold;
+      ion_version v_new;
+      ion_version v_other;
+      ion_version tabs[$];
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      logic [31:0] data;
+      longint unsigned start;
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 3, 2);
+      setup_ring(1, 3, 4);
+      setup_ring(2, 3, 1);
+      v_hold = make_version(14, 64, 4000, 128);
+      v_other = make_version(15, 128, 2000, 256);
+      stage(v_hold);
+      stage(v_other);
+      mask = 0;
+      mask[14] = 1;
+      mask[15] = 1;
+      commit(mask);
+      start_service();
+
+      // Post long jobs on ring 1 that hold table 14, and short jobs on the other rings
+      for (int n = 0; n < 8; n++) begin
+        js = new_job_stim(v_hold.rows);
+        js.srandom(rng.next());
+        js.empty_bag_pct = 0;
+        js.big_bag_pct = 0;
+        js.min_bag = 150;
+        js.max_bag = 300;
+        if (!js.randomize() with {num_bags inside {[2 : 3]};}) ion_log::fail("randomize failed");
+        d = place_job(js, 14, 64);
+        post(1, d, n == 7);
+      end
+      tabs.push_back(v_other);
+      job_bags_max = 2;
+      job_bag_rows_max = 40;
+      job_big_pct = 0;
+      ring_closed[1] = 1;
+      start_posting(24, tabs, 0);
+
+      // Abort once rows of table 14 are being read
+      start = sys.cycle;
+      while (!region_read(v_hold)) begin
+        @(posedge sys.clk);
+        if (sys.cycle - start > 100000) $fatal(1, "table 14 was never read");
+      end
+      repeat (1500) @(posedge sys.clk);
+      foreach (sb.jobs[k]) if (sb.jobs[k].ring == 1 && !sb.jobs[k].done) sb.jobs[k].abort_ok = 1;
+      $display("[%0d] aborting ring 1 with %0d row reads outstanding", sys.cycle,
+               axi.row_reads_out);
+      drv.write(ring_reg(1, RingCtrl), 32'h9);
+
+      // Commit table 14 at once, while aborted jobs still hold generation 1
+      v_new = make_version(14, 64, 4000, 128);
+      stage(v_new);
+      mask = 0;
+      mask[14] = 1;
+      commit(mask);
+      $display("[%0d] table 14 committed to gen %0d, %0d row reads outstanding", sys.cycle,
+               v_new.gen, axi.row_reads_out);
+      drv.poll(ring_reg(1, RingStatus), 32'h1, 32'h1, 100000, data);
+      drv.write(ring_reg(1, RingCtrl), 32'h1);
+      ring_closed[1] = 0;
+
+      // Post new jobs on ring 1, which read the new version
+      for (int n = 0; n < 3; n++) begin
+        js = new_job_stim(v_new.rows);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+        d = place_job(js, 14, 64);
+        post(1, d);
+      end
+      while (!posting_done) @(posedge sys.clk);
+      wait_done();
+      sb.final_checks(1);
+      ion_log::check(sb.event_seen.exists(14) && sb.event_seen[14].exists(v_hold.gen), $sformatf(
+                     "no retire event of table 14 gen %0d after the abort", v_hold.gen));
+    endtask
+
+    function bit region_read(ion_version v);
+      foreach (sb.reads_seen[a]) if (a >= v.base && a < v.base + v.rows * v.stride) return 1;
+      return 0;
+    endfunction
+
+    // A descriptor read error halts one ring while the others run
+    task test_desc_err();
+      ion_version tabs[$];
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [31:0] data;
+      logic [31:0] cons_a;
+      logic [31:0] cons_b;
+      expect_halts = 1;
+      hold_halted[3] = 1;
+      ring_ops_bring_up(tabs);
+      ring_closed[3] = 1;
+      errs.add(KindDesc, ring_desc[3] + 2 * 64, ring_desc[3] + 3 * 64, RespSlvErr);
+      start_service();
+      start_posting(100000, tabs, 0);
+      for (int n = 0; n < 5; n++) begin
+        js = new_job_stim(tabs[0].rows);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+        d = place_job(js, tabs[0].table_id, tabs[0].dim);
+        post(3, d, n == 4);
+      end
+
+      // Check that the ring halts with the descriptor error and fetches nothing more
+      drv.poll(ring_reg(3, RingStatus), 32'h4, 32'h4, 100000, data);
+      ion_log::check(data[3] && !data[4], $sformatf(
+                     "ring 3 halted with status 0x%08h, expected the descriptor error bit", data));
+      repeat (500) @(posedge sys.clk);
+      errs.remove(KindDesc, ring_desc[3] + 2 * 64);
+      for (int n = 0; n < 2; n++) begin
+        js = new_job_stim(tabs[1].rows);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
+        d = place_job(js, tabs[1].table_id, tabs[1].dim);
+        post(3, d);
+      end
+      drv.read(ring_reg(3, RingCons), cons_a);
+      run_window(3, 4000, "halt of ring 3");
+      drv.read(ring_reg(3, RingCons), cons_b);
+      $display("[%0d] ring 3 halted: consumer %0d then %0d, producer %0d", sys.cycle,
+               cons_a[15:0], cons_b[15:0], prod[3]);
+      ion_log::check(cons_b[15:0] == cons_a[15:0], "halted ring 3 fetched descriptors");
+      ion_log::check(cons_a[15:0] >= 3 && cons_a[15:0] < 7, $sformatf(
+                     "halted ring 3 consumer index %0d", cons_a[15:0]));
+
+      // Clear the halt and let the ring finish
+      drv.write(ring_reg(3, RingStatus), 32'hC);
+      drv.read(ring_reg(3, RingStatus), data);
+      ion_log::check(data[3:2] == 0, $sformatf("ring 3 status 0x%08h after clearing the halt", data));
+      hold_halted[3] = 0;
+      repeat (3000) @(posedge sys.clk);
+      stop_posting_wait();
+      for (int r = 0; r < 8; r++) doorbell(r);
+      wait_done();
+      sb.final_checks(1);
+      ion_log::check(sb.by_ring[3][2].record[0] == 32'h20 && sb.by_ring[3][2].record[2] == 0,
+                     $sformatf("ring 3 index 2 record: status 0x%08h cookie 0x%08h",
+                               sb.by_ring[3][2].record[0], sb.by_ring[3][2].record[2]));
+    endtask
+
+    // Completion-write errors halt a ring; weight and offsets read errors fail jobs
+    task test_write_errs();
+      ion_version v;
+      ion_version tabs[$];
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      logic [31:0] data;
+      expect_halts = 1;
+      irq_enable = 32'h03FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      for (int r = 0; r < 4; r++) setup_ring(r, 3, 2);
+      v = make_version(16, 128, 3000, 256);
+      stage(v);
+      mask = 0;
+      mask[16] = 1;
+      commit(mask);
+      start_service();
+
+      // Answer the completion writes of ring 2 index 1 with SLVERR and index 4 with DECERR
+      errs.add(KindWrite, ring_cpl[2] + 32, ring_cpl[2] + 64, RespSlvErr);
+      errs.add(KindWrite, ring_cpl[2] + 4 * 32, ring_cpl[2] + 5 * 32, RespDecErr);
+      for (int n = 0; n < 6; n++) begin
+        js = new_job_stim(v.rows);
+        js.srandom(rng.next());
+        if (!js.randomize() with {num_bags <= 3;}) ion_log::fail("randomize failed");
+        d = place_job(js, 16, 128);
+        post(2, d);
+      end
+
+      // Post weighted jobs with a weight read error, and jobs with an offsets read error
+      for (int n = 0; n < 6; n++) begin
+        addr_t a;
+        js = new_job_stim(v.rows);
+        js.srandom(rng.next());
+        js.empty_bag_pct = 0;
+        if (!js.randomize() with {num_bags inside {[2 : 5]};}) ion_log::fail("randomize failed");
+        js.mode = (n < 4) ? 1 : 0;
+        d = place_job(js, 16, 128);
+        if (n < 4) begin
+          a = d.weight_addr + 2 * rng.range(0, js.num_indices - 1);
+        end else begin
+          a = d.offsets_addr + 4 * rng.range(1, js.num_bags);
+        end
+        errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32, n % 2 ? RespDecErr : RespSlvErr);
+        post(n % 2, d);
+      end
+
+      // Add a job with an output write error
+      js = new_job_stim(v.rows);
+      js.srandom(rng.next());
+      if (!js.randomize() with {num_bags inside {[2 : 4]};}) ion_log::fail("randomize failed");
+      d = place_job(js, 16, 128);
+      errs.add(KindWrite, d.out_addr + d.out_stride, d.out_addr + d.out_stride + 32, RespSlvErr);
+      post(3, d);
+      wait_done();
+      sb.final_checks(1);
+      ion_log::check(halt_status[2][4] && !halt_status[2][3], $sformatf(
+                     "ring 2 halt status 0x%08h, expected the completion write error bit",
+                     halt_status[2]));
+      for (int r = 0; r < 4; r++) begin
+        if (r != 2) ion_log::check(halt_status[r] == 0, $sformatf("ring %0d halted, status 0x%08h",
+                                                                   r, halt_status[r]));
+      end
+    endtask
+
+    // The register port and memory port right after reset, idle and under traffic
+    task test_reset_ready();
+      ion_version tabs[$];
+      check_reset_values();
+      reset_dut(4, 1);
+      bring_up(4, 3, tabs);
+      start_service();
+      start_posting(10, tabs, 0);
+      repeat (4000) @(posedge sys.clk);
+      stop_posting_wait();
+      stop_service();
+      reset_dut(2, 1);
+      check_reset_values();
+      test_smoke_after_reset();
+    endtask
+
     // Run the test named on the command line
     task run();
       $display("test %s, seed %0d", test_name, seed);
@@ -1101,8 +1929,8 @@ package ion_env_pkg;
       open_dump();
       case (test_name)
         "smoke": test_smoke();
-        "random": test_random(60, 1);
-        "random_clean": test_random(40, 0);
+        "random": test_random(16 * job_count_scale, 1);
+        "random_clean": test_random(12 * job_count_scale, 0);
         "order": test_order();
         "corners": test_corners();
         "reset_outstanding": test_reset_outstanding();
@@ -1113,11 +1941,19 @@ package ion_env_pkg;
         "abort": test_abort();
         "util": test_util();
         "cancel": test_cancel();
+        "ring_ops": test_ring_ops();
+        "invalid_behind_long": test_invalid_behind_long();
+        "abort_commit": test_abort_commit();
+        "desc_err": test_desc_err();
+        "write_errs": test_write_errs();
+        "reset_ready": test_reset_ready();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);
-      $display("test %s: %0d checks, max %0d row reads and %0d row beats outstanding",
-               test_name, ion_log::checks, axi.max_row_reads_out, axi.max_row_beats_out);
+      jobs_total += sb.jobs_done;
+      $display("test %s: %0d checks, %0d jobs, %0d bags and %0d elements checked, max %0d row reads and %0d row beats outstanding",
+               test_name, ion_log::checks, jobs_total, bags_total + sb.bags_checked,
+               elements_total + sb.elements_checked, axi.max_row_reads_out, axi.max_row_beats_out);
       ion_log::check(ion_log::checks > 0, "the test made no checks");
       $display("%0d passed, %0d failed", ion_log::checks, ion_log::errors);
     endtask

@@ -10,6 +10,7 @@ package ion_tb_pkg;
     static int checks;
     static int errors;
     static int max_printed = 40;
+    static int max_errors = 200;
     static int expected_failures;
 
     static function void fail(string msg);
@@ -21,6 +22,7 @@ package ion_tb_pkg;
       errors++;
       if (errors <= max_printed) $error("%s", msg);
       else if (errors == max_printed + 1) $error("further errors are counted, not printed");
+      if (errors >= max_errors) $fatal(1, "stopping after %0d errors", errors);
     endfunction
 
     static function void check(bit ok, string msg);
@@ -394,6 +396,7 @@ package ion_tb_pkg;
 
   // AXI4-Lite register driver
   class ion_lite_drv;
+    localparam int unsigned HandshakeLimit = 20000;
     virtual ion_reg_if vif;
     virtual ion_sys_if sys;
     ion_rng rng;
@@ -426,6 +429,7 @@ package ion_tb_pkg;
                     output logic [1:0] resp);
       bit aw_done;
       bit w_done;
+      longint unsigned start;
       write_lock.get();
       random_delay();
       vif.req.aw.addr <= addr;
@@ -436,8 +440,12 @@ package ion_tb_pkg;
       vif.req.w_valid <= 1;
       aw_done = 0;
       w_done = 0;
+      start = sys.cycle;
       while (!(aw_done && w_done)) begin
         @(posedge vif.clk);
+        if (sys.cycle - start > HandshakeLimit) begin
+          $fatal(1, "register write 0x%04h not accepted after %0d cycles", addr, HandshakeLimit);
+        end
         if (vif.req.aw_valid && vif.rsp.aw_ready) begin
           aw_done = 1;
           vif.req.aw_valid <= 0;
@@ -448,9 +456,13 @@ package ion_tb_pkg;
         end
       end
       vif.req.b_ready <= !rng.percent(delay_pct);
+      start = sys.cycle;
       forever begin
         @(posedge vif.clk);
         if (vif.rsp.b_valid && vif.req.b_ready) break;
+        if (sys.cycle - start > HandshakeLimit) begin
+          $fatal(1, "register write 0x%04h not answered after %0d cycles", addr, HandshakeLimit);
+        end
         vif.req.b_ready <= !rng.percent(delay_pct);
       end
       resp = vif.rsp.b_resp;
@@ -467,21 +479,30 @@ package ion_tb_pkg;
 
     // Read one register and return its response
     task read_resp(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      longint unsigned start;
       read_lock.get();
       random_delay();
       vif.req.ar.addr <= addr;
       vif.req.ar.prot <= '0;
       vif.req.ar_valid <= 1;
+      start = sys.cycle;
       forever begin
         @(posedge vif.clk);
         if (vif.req.ar_valid && vif.rsp.ar_ready) break;
+        if (sys.cycle - start > HandshakeLimit) begin
+          $fatal(1, "register read 0x%04h not accepted after %0d cycles", addr, HandshakeLimit);
+        end
       end
       irq_at_ar = vif.irq;
       vif.req.ar_valid <= 0;
       vif.req.r_ready <= !rng.percent(delay_pct);
+      start = sys.cycle;
       forever begin
         @(posedge vif.clk);
         if (vif.rsp.r_valid && vif.req.r_ready) break;
+        if (sys.cycle - start > HandshakeLimit) begin
+          $fatal(1, "register read 0x%04h not answered after %0d cycles", addr, HandshakeLimit);
+        end
         vif.req.r_ready <= !rng.percent(delay_pct);
       end
       data = vif.rsp.r.data;
@@ -583,6 +604,8 @@ package ion_tb_pkg;
     beat_t results[addr_t];
 
     int unsigned jobs_done;
+    int unsigned bags_checked;
+    longint unsigned elements_checked;
     longint unsigned last_progress;
     int dump_fd;
     bit dump_rows_done[string];
@@ -616,6 +639,8 @@ package ion_tb_pkg;
       cpl_pending_addr.delete();
       cpl_pending_ring.delete();
       jobs_done = 0;
+      bags_checked = 0;
+      elements_checked = 0;
       last_progress = sys.cycle;
     endfunction
 
@@ -759,6 +784,7 @@ package ion_tb_pkg;
         if (ok) any = 1;
         else rec.alive[i] = 0;
       end
+      if (any) elements_checked += (rec.cand[0].desc.fmt == 0) ? 8 : 16;
       if (!any && !rec.mismatch_reported) begin
         rec.mismatch_reported = 1;
         ion_log::fail($sformatf("ring %0d index %0d bag %0d beat %0d: output differs from the model: got %h, %s",
@@ -902,6 +928,7 @@ package ion_tb_pkg;
         rec.chosen = rec.cand[accepted];
       end
       count_reads(rec, status);
+      bags_checked += bags_written(rec, rec.chosen) == 32'hFFFF_FFFF ? 0 : bags_written(rec, rec.chosen);
       write_dump(rec);
       last_progress = sys.cycle;
     endfunction
@@ -927,7 +954,8 @@ package ion_tb_pkg;
           if (x.written[b] != rec.out_beats.exists({b, 8'd0})) all = 0;
         end
         if (!all) return "the set of written bags differs";
-        if ((status & ~x.status_optional) != x.status) return $sformatf(
+        if ((status & x.status) != x.status ||
+            (status & ~(x.status | x.status_optional)) != 0) return $sformatf(
               "status, expected 0x%03h (optional 0x%03h)", x.status, x.status_optional);
         if (first_bad != x.first_bad_bag) return $sformatf("first_bad_bag, expected 0x%08h",
                                                            x.first_bad_bag);
@@ -938,7 +966,7 @@ package ion_tb_pkg;
       if (!rec.abort_ok) return "aborted on a ring that was not aborted";
       need = 32'h0;
       need[StAborted] = 1;
-      may = x.status | x.status_optional | 32'h0000_0300;
+      may = x.status | x.status_optional;
       lowest_bad = 32'hFFFF_FFFF;
       for (int unsigned b = 0; b < nbags; b++) begin
         bit w;

@@ -138,6 +138,10 @@ module tb_ion_bfm;
     issued_len[id].push_back(len);
     do @(posedge clk); while (!mem_if.rsp.ar_ready);
     mem_if.req.ar_valid <= 0;
+
+    // Return one cycle later, because one simulator misorders two nonblocking writes of
+    // one signal from a module task in the same time step
+    @(posedge clk);
   endtask
 
   task automatic issue_write(addr_t addr, int len, beat_t data[$], output logic [1:0] resp);

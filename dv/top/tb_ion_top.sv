@@ -38,7 +38,7 @@ module tb_ion_top;
 
   // Cycle watchdog, separate from any wall-clock limit
   initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20_000_000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
   end
 
   always @(posedge clk) begin
@@ -49,19 +49,22 @@ module tb_ion_top;
   ion_env env;
   bit env_built;
 
+  // Assert reset one time unit in, so that every flop sees a falling edge even when the
+  // design starts from random values
   initial begin
-    sys.rst_n = 0;
+    sys.rst_n = 1;
     reg_if.req = '0;
     mem_if.rsp = '0;
     env = new(sys, mem_if, reg_if);
     env_built = 1;
+    #1 sys.rst_n = 0;
     env.run();
     $finish;
   end
 
-  initial begin
-    wait (env_built);
-    env.axi.run();
+  // Step the memory on every edge
+  always @(posedge clk) begin
+    if (env_built) env.axi.step();
   end
 
   // Handshake rules of the manager port; each antecedent samples rst_n too, because reset
@@ -81,10 +84,27 @@ module tb_ion_top;
     mem_if.req.w_valid && !mem_if.rsp.w_ready |=> mem_if.req.w_valid && $stable(mem_if.req.w))
   else $error("W changed before it was accepted");
 
+  // The first cycle after reset is checked in top-reset-ready, the rest in every test
+  logic out_of_reset;
+  bit first_cycle_check;
+
+  initial first_cycle_check = $test$plusargs("first_cycle_ready");
+
+  always @(posedge clk or negedge sys.rst_n) begin
+    if (!sys.rst_n) out_of_reset <= 0;
+    else out_of_reset <= 1;
+  end
+
   ion_ready_high :
   assert property (@(posedge clk) disable iff (!sys.rst_n)
-    sys.rst_n |-> mem_if.req.r_ready && mem_if.req.b_ready)
+    sys.rst_n && out_of_reset |-> mem_if.req.r_ready && mem_if.req.b_ready)
   else $error("RREADY or BREADY low out of reset");
+
+  // Every ready output rises one cycle after rst_n rises
+  ion_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (!sys.rst_n)
+    sys.rst_n && !out_of_reset && first_cycle_check |-> !mem_if.req.r_ready && !mem_if.req.b_ready)
+  else $error("RREADY or BREADY high in the first cycle after reset");
 
   // Handshake rules of the register port
   ion_lite_b_stable :

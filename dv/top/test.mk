@@ -7,6 +7,12 @@ TESTS += top-fp-steps top-ref-model top-bfm
 TESTS += top-smoke top-random-1 top-random-2 top-random-clean top-order top-corners
 TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
+TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
+TESTS += top-reset-ready
+
+# The random tests are sized for the regression. For longer runs, call the simulator with the
+# same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
+# 4096), +bag_rows_max=ROWS, +util_jobs=N or +commit_period=CYCLES, and +max_cycles=N.
 
 # Binary32 steps against hand-computed cases
 top-fp-steps:
@@ -64,3 +70,23 @@ top-util:
 
 top-cancel:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,43,$(TOP_OUT)/cancel,+test=cancel +seed=43 +out=$(TOP_OUT)/cancel)
+
+# Pause, drain, abort, reweight, rebase and resize of single rings under traffic
+top-ring-ops:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,47,$(TOP_OUT)/ring-ops,+test=ring_ops +seed=47 +out=$(TOP_OUT)/ring-ops,ion_top)
+
+top-invalid-behind-long:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,53,$(TOP_OUT)/invalid-behind-long,+test=invalid_behind_long +seed=53 +out=$(TOP_OUT)/invalid-behind-long)
+
+top-abort-commit:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,59,$(TOP_OUT)/abort-commit,+test=abort_commit +seed=59 +out=$(TOP_OUT)/abort-commit,ion_top)
+
+top-desc-err:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,61,$(TOP_OUT)/desc-err,+test=desc_err +seed=61 +out=$(TOP_OUT)/desc-err,ion_top)
+
+top-write-errs:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,67,$(TOP_OUT)/write-errs,+test=write_errs +seed=67 +out=$(TOP_OUT)/write-errs,ion_top)
+
+# RREADY and BREADY in the first cycle after each reset
+top-reset-ready:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,71,$(TOP_OUT)/reset-ready,+test=reset_ready +seed=71 +first_cycle_ready +out=$(TOP_OUT)/reset-ready,ion_top)
