@@ -90,3 +90,15 @@ top-write-errs:
 # RREADY and BREADY in the first cycle after each reset
 top-reset-ready:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,71,$(TOP_OUT)/reset-ready,+test=reset_ready +seed=71 +first_cycle_ready +out=$(TOP_OUT)/reset-ready,ion_top)
+
+# The same testbench built and run by Verilator, where coverage is measured
+TOP_VLT := $(TOP_OUT)/verilator
+TESTS += top-verilator-smoke
+
+top-verilator-smoke:
+	@echo "top-verilator-smoke: building the testbench with Verilator"
+	@mkdir -p $(TOP_VLT)
+	$(VERILATOR) --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+		--top-module tb_ion_top -Mdir $(TOP_VLT)/obj -o tb -f $(TOP_FILES) > $(TOP_VLT)/build.log 2>&1 \
+		|| { tail -n 20 $(TOP_VLT)/build.log; exit 1; }
+	$(TOP_VLT)/obj/tb +test=smoke +seed=5 +out=$(TOP_VLT) +verilator+seed+5
