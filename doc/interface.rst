@@ -521,8 +521,11 @@ checks the descriptor, looks up the table's active descriptor and generation,
 and copies both into the job slot. From then on the job is unaffected by
 staging writes and commits. A job whose descriptor is invalid, whose table's
 active descriptor is invalid, whose descriptor could not be read or whose ring
-is aborting is admitted with that status and no bags. Every admitted job
-completes, in admission order.
+is aborting is admitted with that status and no bags. The checks are made in
+that order: a job whose descriptor could not be read, is invalid or belongs
+to an aborting ring gets those bits and never ``invalid_table``, and only a
+job that passes them is checked for ``invalid_table``.
+Every admitted job completes, in admission order.
 
 Streaming and pooling
 ~~~~~~~~~~~~~~~~~~~~~

@@ -436,7 +436,9 @@ package ion_ref_pkg;
       x.desc_read = 1;
       x.cookie = d.cookie;
       if (d.invalid()) x.status[StInvalidDesc] = 1;
-      if (active == null || !active.valid) x.status[StInvalidTable] = 1;
+      if (!x.status[StInvalidDesc] && (active == null || !active.valid)) begin
+        x.status[StInvalidTable] = 1;
+      end
       if (x.status != 0) begin
         x.version = null;
         x.written = new[0];
