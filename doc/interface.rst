@@ -469,7 +469,8 @@ or ``RING_SIZE`` is a rebase or resize. It is accepted only while the ring's
 enable bit is clear and the ring is idle, and an accepted one also sets the
 ring's producer, consumer and completion indices to zero. Otherwise it is
 refused: the register keeps its value and ``RING_STATUS[5]`` and ``ERROR[3]``
-are set.
+are set. A refused write, like a refused staging write or commit, is answered
+OKAY, because the register exists.
 
 Normal operation
 ----------------
@@ -807,8 +808,8 @@ Errors
    * - SLVERR or DECERR on a descriptor read
      - the descriptor is admitted in its place with ``desc_read_err`` and no
        bags, its cookie reads zero, and the ring halts with
-       ``RING_STATUS[3]``. Descriptors fetched with it or before the halt are
-       admitted normally
+       ``RING_STATUS[3]``. It counts in the consumer index like any other.
+       Descriptors fetched with it or before the halt are admitted normally
    * - SLVERR or DECERR on an output write
      - the job completes with ``out_write_err``
    * - SLVERR or DECERR on a completion write
