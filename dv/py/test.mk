@@ -7,14 +7,12 @@ PY_DIR := dv/py
 PY_RUN = PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Top-level dumps as <run folder>:<test name>, written to <run folder>/<test name>.dump
-# The reset tests are left out: their dumps do not mark the reset, and tables
-# made again after it reuse the same table and generation numbers.
 TOP_DUMP_DIR ?= $(abspath $(BUILD))/top
 TOP_DUMP_RUNS := smoke:smoke random-1:random random-2:random random-clean:random_clean \
 	order:order corners:corners commit-between-bags:commit_between_bags commits:commits \
 	errors:errors abort:abort util:util cancel:cancel ring-ops:ring_ops \
 	invalid-behind-long:invalid_behind_long abort-commit:abort_commit desc-err:desc_err \
-	write-errs:write_errs
+	write-errs:write_errs reset-outstanding:reset_outstanding reset-mid:reset_mid
 
 # The cancelling stimulus, once the testbench has a test that loads it
 ifneq ($(filter top-stim,$(TESTS)),)

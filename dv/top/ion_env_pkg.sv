@@ -1612,11 +1612,14 @@ package ion_env_pkg;
       ion_version v_gone;
       ion_version tabs[$];
       ion_job_rec long_rec;
+      ion_job_rec invalid_rec;
       ion_job_stim js;
       ion_job_desc d;
       logic [63:0] mask;
       logic [31:0] data;
       int unsigned checked;
+      int never_committed;
+      never_committed = 41;
       irq_enable = 32'h01FF_FFFF;
       drv.write(RegIrqEnable, irq_enable);
       setup_ring(0, 3, 4);
@@ -1655,6 +1658,17 @@ package ion_env_pkg;
       d = place_job(js, 12, 64);
       d.mode = 3;
       post(0, d, 0);
+
+      // Post an invalid descriptor on a table that was never committed
+      ion_log::check(!sb.versions.exists(never_committed), $sformatf(
+                     "table %0d was committed before its job", never_committed));
+      js = new_job_stim(100);
+      js.srandom(rng.next());
+      if (!js.randomize() with {num_bags <= 3;}) ion_log::fail("randomize failed");
+      d = place_job(js, never_committed, 64);
+      d.mode = 3;
+      post(0, d, 0);
+      invalid_rec = sb.by_ring[0][prod[0] - 1];
       js = new_job_stim(v_long.rows);
       js.srandom(rng.next());
       if (!js.randomize() with {num_bags <= 2;}) ion_log::fail("randomize failed");
@@ -1689,6 +1703,11 @@ package ion_env_pkg;
       sb.final_checks(1);
       ion_log::check(sb.event_seen.exists(13) && sb.event_seen[13].exists(v_gone.gen),
                      "removed table 13 raised no retire event");
+
+      // Check that the invalid descriptor hid the missing table
+      ion_log::check(invalid_rec.done && invalid_rec.record[0] == 32'(1 << StInvalidDesc),
+                     $sformatf("invalid descriptor on table %0d completed with status 0x%03h, expected invalid_desc only",
+                               never_committed, invalid_rec.record[0]));
     endtask
 
     // Abort a ring whose admitted jobs hold a version, then commit that table

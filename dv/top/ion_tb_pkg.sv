@@ -619,6 +619,9 @@ package ion_tb_pkg;
 
     // Forget everything of the run before a reset
     function void reset_state();
+      // Mark the reset in the dump, because tables made again reuse their numbers
+      if (dump_fd != 0) $fwrite(dump_fd, "reset\n");
+      dump_rows_done.delete();
       jobs.delete();
       foreach (by_ring[r]) by_ring[r].delete();
       out_map.delete();
@@ -1110,6 +1113,7 @@ package ion_tb_pkg;
     //   bag <ring> <index> <bag> <written> <poisoned> <rows> then one "<row> <weight>" pair per row
     //   out <ring> <index> <bag> <D output words in hex, as written by the design>
     //   model <ring> <index> <bag> <D output words in hex, as the model expects>
+    //   reset (the versions and rows above it no longer apply)
     function void write_dump(ion_job_rec rec);
       ion_job_expect x;
       x = rec.chosen;

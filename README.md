@@ -126,8 +126,6 @@ counts as closed by buffering. Place and route has not been run.
   register-file tiles of 128 entries, of which 16 entries are used.
 - The merge unit supports used-partial masks with gaps, but the accumulator
   never produces one for a merged bag, so that path is not exercised.
-- The NumPy replay does not replay the two reset tests, because their dumps
-  do not mark the reset. The reference model checks those tests.
 - Two host rules are not checked by the engine: the producer index must not
   lead the completion records read by more than the ring size, and a commit
   must not reuse the generation of a version whose retire event is unpopped.
