@@ -101,7 +101,7 @@ Each figure below was measured by the make target named with it, on an
 | Unit and top-level tests, directed and random, assertions on | all pass | all pass | `make test` |
 | Row data share of read-channel cycles, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles | 96.1% | at least 85% | `make test` (`top-util`) |
 | The same load with a commit every 2,000 cycles | 97.1%, 16 commits posted and 16 applied | within two points of the run without commits | `make test` (`top-util`) |
-| Worst binary32 error of the design's results over every top-level dump, bags of 1 to 4,096 rows, many built to cancel | 0.40 of the bound, over 455 checked bags | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`) |
+| Worst binary32 error of the design's results over every top-level dump, bags of 1 to 4,096 rows, many built to cancel | 0.40 of the bound, over 471 checked bags | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`) |
 | Bit-exact agreement of the design with the reference model and with the independent NumPy replay | every element | every element | `make test` (top-level tests, `py-replay-*`) |
 | Binary32 adder and bf16 multiplier against Berkeley SoftFloat | 404,794 vectors, no mismatch | no mismatch | `make test` (`fp32_add`) |
 | Merge cycles per beat of a bag of n rows, steady state, n = 1 to 8 | 1.00, 2.00, 3.00, 4.00, 4.96, 6.00, 7.00, 8.00 | min(n, 8) | `make test` (`test-accmerge`) |
