@@ -480,6 +480,20 @@ package ion_env_pkg;
       return js;
     endfunction
 
+    // Stimulus of a job of a given shape, every bag bag_rows long unless bag_rows is zero
+    function ion_job_stim fixed_job_stim(int unsigned table_rows, int unsigned mode,
+                                         int unsigned fmt, int unsigned num_bags,
+                                         int unsigned bag_rows);
+      ion_job_stim js;
+      js = new_job_stim(table_rows);
+      js.mode = mode;
+      js.fmt = fmt;
+      js.num_bags = num_bags;
+      js.fixed_bag = bag_rows;
+      js.post_randomize();
+      return js;
+    endfunction
+
     // Post one job on a ring once its completion slot is free
     task post(int r, ion_job_desc d, bit ring_now = 1, bit abort_ok = 0, bit skip_if_closed = 0);
       ion_version cands[$];
@@ -754,12 +768,7 @@ package ion_env_pkg;
       commit(mask);
       sb.dump_version(v);
       start_service();
-      js = new_job_stim(v.rows);
-      js.mode = 0;
-      js.fmt = 0;
-      js.num_bags = 1;
-      js.fixed_bag = 5;
-      js.post_randomize();
+      js = fixed_job_stim(v.rows, 0, 0, 1, 5);
       d = place_job(js, 5, 64);
       post(0, d);
       wait_done();
@@ -863,12 +872,7 @@ package ion_env_pkg;
       // Empty bags in every mode and format
       for (int mode = 0; mode < 3; mode++) begin
         for (int fmt = 0; fmt < 2; fmt++) begin
-          js = new_job_stim(v_big.rows);
-          js.mode = mode;
-          js.fmt = fmt;
-          js.num_bags = 3;
-          js.fixed_bag = 0;
-          js.post_randomize();
+          js = fixed_job_stim(v_big.rows, mode, fmt, 3, 0);
 
           // Make bags 0 and 2 empty around a 9-row bag
           js.bag_rows[0] = 0;
@@ -997,12 +1001,7 @@ package ion_env_pkg;
       mask[7] = 1;
       commit(mask);
       start_service();
-      js = new_job_stim(v_old.rows);
-      js.mode = 0;
-      js.fmt = 0;
-      js.num_bags = 4;
-      js.fixed_bag = 400;
-      js.post_randomize();
+      js = fixed_job_stim(v_old.rows, 0, 0, 4, 400);
       d = place_job(js, 7, 128);
       post(0, d);
 
@@ -1022,12 +1021,7 @@ package ion_env_pkg;
                      sb.results.size() / 16));
 
       // A job posted after the commit reads the new version
-      js = new_job_stim(v_new.rows);
-      js.mode = 1;
-      js.fmt = 1;
-      js.num_bags = 2;
-      js.fixed_bag = 30;
-      js.post_randomize();
+      js = fixed_job_stim(v_new.rows, 1, 1, 2, 30);
       d = place_job(js, 7, 128);
       post(0, d);
       wait_done();
@@ -1297,12 +1291,7 @@ package ion_env_pkg;
         for (int n = 0; n < 2; n++) begin
           ion_job_stim js;
           ion_job_desc d;
-          js = new_job_stim(v.rows);
-          js.mode = mode;
-          js.fmt = 0;
-          js.num_bags = 1;
-          js.fixed_bag = n == 0 ? 4096 : 300;
-          js.post_randomize();
+          js = fixed_job_stim(v.rows, mode, 0, 1, n == 0 ? 4096 : 300);
           foreach (js.indices[i]) js.indices[i] = (i + n * 17) % 4096;
           d = place_job(js, 9, 64);
           foreach (js.indices[i]) mem.write32(d.index_addr + 4 * i, js.indices[i]);
@@ -1636,12 +1625,7 @@ package ion_env_pkg;
       start_service();
 
       // Post the long job, then failing jobs and a short one, and ring them at once
-      js = new_job_stim(v_long.rows);
-      js.mode = 0;
-      js.fmt = 0;
-      js.num_bags = 2;
-      js.fixed_bag = 1000;
-      js.post_randomize();
+      js = fixed_job_stim(v_long.rows, 0, 0, 2, 1000);
       d = place_job(js, 12, 64);
       post(0, d, 0);
       long_rec = sb.by_ring[0][0];
