@@ -172,6 +172,104 @@ def ram_macro_lines(path):
     return set(range(start, end)) if start and end else set()
 
 
+# Control or datapath by line
+# Where a file mixes the two, a line is control logic when it is a condition or
+# a loop, or when it assigns a single bit or a state; a line that assigns a
+# wider word is datapath.
+
+BIT_TYPES = ("logic", "bit", "wire", "reg")
+TYPEDEF = re.compile(r"^\s*typedef\s+(logic|bit)\s*((\[[^\]]*\]\s*)*)([A-Za-z_]\w*)\s*;")
+ENUM_TYPEDEF = re.compile(r"^\s*}\s*([A-Za-z_]\w*_e)\s*;")
+FIELD = re.compile(r"^\s*(logic|bit)\s+([A-Za-z_]\w*)\s*;")
+SIGNAL = re.compile(
+    r"^\s*(input|output|inout)?\s*([A-Za-z_]\w*)\s*((\[[^\]]*\]\s*)*)"
+    r"([A-Za-z_]\w*)\s*((\[[^\]]*\]\s*)*)\s*[,;)]?\s*(//.*)?$")
+
+
+def type_names(paths):
+    """Packed dimensions of the vector typedefs, enum names, and one-bit fields."""
+    vectors = {}
+    enums = set()
+    bit_fields = set()
+    for path in paths:
+        with open(path, encoding="utf-8") as handle:
+            for text in handle:
+                code = strip_comment(text)
+                match = TYPEDEF.match(code)
+                if match:
+                    vectors[match.group(4)] = len(re.findall(r"\[", match.group(2)))
+                match = ENUM_TYPEDEF.match(code)
+                if match:
+                    enums.add(match.group(1))
+                match = FIELD.match(code)
+                if match:
+                    bit_fields.add(match.group(2))
+    return vectors, enums, bit_fields
+
+
+def signal_shapes(path, vectors, enums):
+    """Map each signal of a file to (kind, packed dimensions, unpacked dimensions)."""
+    shapes = {}
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            code = strip_comment(text)
+            if re.match(r"^\s*(typedef|localparam|parameter|assign|return)\b", code):
+                continue
+            match = SIGNAL.match(code)
+            if not match:
+                continue
+            kind, packed, name, unpacked = match.group(2), match.group(3), match.group(5), match.group(6)
+            packed_dims = len(re.findall(r"\[", packed))
+            unpacked_dims = len(re.findall(r"\[", unpacked))
+            if kind in BIT_TYPES:
+                shapes[name] = ("vector", packed_dims, unpacked_dims)
+            elif kind in vectors:
+                shapes[name] = ("vector", packed_dims + vectors[kind], unpacked_dims)
+            elif kind in enums or kind.endswith("_e"):
+                shapes[name] = ("state", 0, unpacked_dims)
+            elif kind.endswith("_t"):
+                shapes[name] = ("struct", 0, unpacked_dims)
+    return shapes
+
+
+def statement_start(lines, number):
+    """Line number where the statement holding a line begins."""
+    start = number
+    while start > 1:
+        previous = strip_comment(lines[start - 2]).strip()
+        if not previous or re.search(r"(;|\bbegin|\bend|\belse|\bendcase)$", previous):
+            break
+        if re.match(r"^([A-Za-z_]\w*|default)\s*:$", previous):
+            break
+        start -= 1
+    return start
+
+
+def line_is_control(text, shapes, bit_fields):
+    """Whether one logic line is control logic by the rule above."""
+    code = strip_comment(text)
+    if re.match(r"^\s*((end\s+)?(else\s+)?if|for|case|unique\s+case|typedef\s+enum)\b", code):
+        return True
+    match = re.match(r"^\s*(assign\s+)?([A-Za-z_]\w*\s*:\s*)?([A-Za-z_]\w*)((\s*\[[^\]]*\])*)"
+                     r"((\.[A-Za-z_]\w*)*)\s*(<=|=)(?!=)", code)
+    if not match:
+        return False
+    name, selects, fields = match.group(3), match.group(4), match.group(6)
+    if fields:
+        return fields.split(".")[-1] in bit_fields
+    if name not in shapes:
+        return False
+    kind, packed_dims, unpacked_dims = shapes[name]
+    if kind == "state":
+        return True
+    if kind != "vector":
+        return False
+    indices = re.findall(r"\[([^\]]*)\]", selects)
+    if any(":" in index for index in indices):
+        return False
+    return len(indices) >= packed_dims + unpacked_dims
+
+
 # Operators
 
 def top_level_spans(code):
@@ -431,6 +529,13 @@ def main():
     parser.add_argument("--control", type=int, default=CONTROL_SHARE,
                         help="how many of the new mutants lie in control logic; "
                         "the rest lie in the datapath of the accumulator, the merge and the leaves")
+    parser.add_argument("--files", nargs="+", metavar="PATH",
+                        help="draw from these RTL files of the unit list only")
+    parser.add_argument("--part-by", choices=["file", "line"], default="file",
+                        help="tell control from datapath by the file's unit, "
+                        "or line by line as line_is_control does")
+    parser.add_argument("--prefix", default="m", help="letter that starts each new id")
+    parser.add_argument("--title", default="Mutant table", help="first line of a new table")
     args = parser.parse_args()
     root = os.getcwd()
 
@@ -439,22 +544,43 @@ def main():
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     print(f"draw: {len(rows)} rows in {args.table}, drawing {args.count} with seed {args.seed}")
 
+    # Pick the files
+    unit_files = UNIT_FILES
+    if args.files:
+        known = {entry[0] for entry in UNIT_FILES}
+        unknown = [path for path in args.files if path not in known]
+        if unknown:
+            print(f"draw: FAILED: {' '.join(unknown)} not in the unit list")
+            return 1
+        unit_files = [entry for entry in UNIT_FILES if entry[0] in args.files]
+    vectors, enums, bit_fields = type_names(PACKAGES)
+
     # Collect the logic lines
     files = {}
-    for path, unit, test, control in UNIT_FILES:
+    for path, unit, test, control in unit_files:
         if not os.path.exists(path):
             print(f"draw: FAILED: {path} is missing")
             return 1
         texts = dict(logic_lines(path))
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        if args.part_by == "line":
+            file_vectors, file_enums, _ = type_names([path])
+            shapes = signal_shapes(path, {**vectors, **file_vectors}, enums | file_enums)
+            parts = {number: line_is_control(lines[statement_start(lines, number) - 1], shapes,
+                                             bit_fields)
+                     for number in texts}
+        else:
+            parts = {number: control for number in texts}
         files[path] = {
-            "unit": unit, "test": test, "control": control, "texts": texts,
+            "unit": unit, "test": test, "control": parts, "texts": texts,
             "reset": reset_branch_lines(path),
             "macro": ram_macro_lines(path) if path.endswith("ion_ram_1r1w.sv") else set(),
         }
     pool = [(path, number) for path, info in files.items() for number in sorted(info["texts"])
             if (path, number) not in taken]
-    control_pool = [entry for entry in pool if files[entry[0]]["control"]]
-    datapath_pool = [entry for entry in pool if not files[entry[0]]["control"]]
+    control_pool = [entry for entry in pool if files[entry[0]]["control"][entry[1]]]
+    datapath_pool = [entry for entry in pool if not files[entry[0]]["control"][entry[1]]]
     print(f"draw: {len(pool)} logic lines, {len(control_pool)} of them in control logic")
 
     new_rows = []
@@ -483,9 +609,9 @@ def main():
                         continue
                     test = RAM_MACRO_TEST if number in info["macro"] else info["test"]
                     row = {
-                        "id": f"m{next_id:03d}", "file": path, "line": str(number),
+                        "id": f"{args.prefix}{next_id:03d}", "file": path, "line": str(number),
                         "old": text, "new": new_text, "unit": info["unit"],
-                        "part": "control" if info["control"] else "datapath",
+                        "part": "control" if info["control"][number] else "datapath",
                         "operator": name, "test": test,
                     }
                     new_rows.append(row)
@@ -502,7 +628,7 @@ def main():
     exists = os.path.exists(args.table)
     with open(args.table, "a", encoding="utf-8") as handle:
         if not exists:
-            handle.write(HEADER)
+            handle.write(f"# {args.title}\n" + HEADER.split("\n", 1)[1])
             handle.write("\t".join(COLUMNS) + "\n")
         for row in new_rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
