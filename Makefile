@@ -73,9 +73,10 @@ synth:
 	@$(call SYNTH_RUN,rtl/ion_s.f,ion_top,syn/ion_top.sdc,$(BUILD)/synth)
 	$(PYTHON3) syn/synth_report.py $(BUILD)/synth/summary.txt
 
-# Run every mutant of the table against its unit's own test
+# Run every mutant of both tables against its unit's own test
 mutants: venv
-	$(PYTHON3) dv/mutants/run.py --build $(BUILD)/mutants --venv $(VENV)
+	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants.tsv dv/mutants/mutants_focus.tsv \
+		--build $(BUILD)/mutants --venv $(VENV)
 
 clean:
 	rm -rf $(BUILD)

@@ -106,7 +106,8 @@ def run_test(tree, test, venv, timeout, log_path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--table", nargs="+", default=["dv/mutants/mutants.tsv"],
+                        help="mutant tables, run together")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--build", default="build/mutants", help="folder for the copies")
     parser.add_argument("--venv", default="build/venv", help="Python environment of the tests")
@@ -118,10 +119,18 @@ def main():
     venv = os.path.abspath(args.venv)
 
     try:
-        rows = read_rows(args.table, COLUMNS)
+        rows = []
+        for table in args.table:
+            for row in read_rows(table, COLUMNS):
+                row["table"] = table
+                rows.append(row)
         waivers = {row["id"]: row["reason"] for row in read_rows(args.waivers, WAIVER_COLUMNS)}
     except (OSError, ValueError) as error:
         print(f"mutants: FAILED: {error}")
+        return 1
+    ids = [row["id"] for row in rows]
+    if len(set(ids)) != len(ids):
+        print("mutants: FAILED: an id appears twice in the tables")
         return 1
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
@@ -131,7 +140,8 @@ def main():
     if len(waivers) > MAX_WAIVERS or any(not reason.strip() for reason in waivers.values()):
         print(f"mutants: FAILED: at most {MAX_WAIVERS} waivers, each with a reason")
         return 1
-    print(f"mutants: {len(rows)} mutants, {len(waivers)} waived, {args.jobs} at a time")
+    print(f"mutants: {len(rows)} mutants from {' '.join(args.table)}, {len(waivers)} waived, "
+          f"{args.jobs} at a time")
 
     # Run each test once on a clean copy, to time it and to see that it passes
     tests = sorted({row["test"] for row in rows})
@@ -188,10 +198,13 @@ def main():
         for row, verdict, seconds in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{row['part']}\t{row['test']}\t"
                          f"{verdict}\t{seconds:.0f}\n")
-    counts = {}
-    for _, verdict, _ in results:
-        counts[verdict] = counts.get(verdict, 0) + 1
-    print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    for table in args.table:
+        counts = {}
+        for row, verdict, _ in results:
+            if row["table"] == table:
+                counts[verdict] = counts.get(verdict, 0) + 1
+        print(f"mutants: {table}: " +
+              ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
     for row, verdict, _ in results:
         if verdict not in ("killed", "waived"):
             print(f"mutants: {verdict}: {row['id']} {row['file']}:{row['line']} "
