@@ -76,7 +76,7 @@ synth:
 # Run every mutant of both tables against its unit's own test
 mutants: venv
 	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants.tsv dv/mutants/mutants_focus.tsv \
-		--build $(BUILD)/mutants --venv $(VENV)
+		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV)
 
 clean:
 	rm -rf $(BUILD)
