@@ -1119,35 +1119,52 @@ package ion_env_pkg;
     endtask
 
     // Row-data share of read-channel cycles
+    // Both passes post the same 72 jobs on the same memory seed. A pass runs for about 175,000
+    // cycles, so the commit pass applies over 80 commits at the default period.
     task test_util();
       real util_plain;
       real util_commits;
       int unsigned period;
+      int unsigned min_commits;
+      int unsigned plain_signature;
+      int unsigned commits_signature;
+      int unsigned window_commits;
       if (!$value$plusargs("commit_period=%d", period)) period = 2000;
-      util_pass(0, util_plain);
+      if (!$value$plusargs("util_min_commits=%d", min_commits)) min_commits = 60;
+      util_pass(0, util_plain, plain_signature, window_commits);
       $display("[%0d] utilization without commits %.2f%%", sys.cycle, util_plain * 100.0);
 
       // Run the same stimulus and memory timing again, with commits
       reset_dut(10, 0);
-      util_pass(period, util_commits);
-      $display("utilization: %.2f%% without commits, %.2f%% with a commit every %0d cycles (%0d posted, %0d applied)",
-               util_plain * 100.0, util_commits * 100.0, period, commits_posted, commits_applied);
+      util_pass(period, util_commits, commits_signature, window_commits);
+      $display("utilization: %.2f%% without commits, %.2f%% with a commit every %0d cycles (%0d posted, %0d applied, %0d in the window)",
+               util_plain * 100.0, util_commits * 100.0, period, commits_posted, commits_applied,
+               window_commits);
+      ion_log::check(plain_signature == commits_signature, $sformatf(
+                     "job stimulus differs between the passes (signature 0x%08h, then 0x%08h)",
+                     plain_signature, commits_signature));
       ion_log::check(util_plain >= 0.85, $sformatf("utilization %.2f%% below 85%%",
                                                    util_plain * 100.0));
       ion_log::check(util_plain - util_commits <= 0.02, $sformatf(
                      "commits cost %.2f points of utilization, more than 2", (util_plain - util_commits) * 100.0));
       ion_log::check(commits_posted > 0 && commits_applied == commits_posted, $sformatf(
                      "%0d commits posted, %0d applied", commits_posted, commits_applied));
+      ion_log::check(commits_applied >= min_commits, $sformatf(
+                     "%0d commits applied, fewer than the %0d that the comparison needs",
+                     commits_applied, min_commits));
     endtask
 
     // One utilization run; a nonzero period commits one table that often
-    task util_pass(int unsigned period, output real util);
+    task util_pass(int unsigned period, output real util, output int unsigned signature,
+                   output int unsigned window_commits);
       ion_version tabs[$];
       logic [63:0] mask;
       int unsigned lo;
       int unsigned hi;
       int unsigned jobs;
-      if (!$value$plusargs("util_jobs=%d", jobs)) jobs = 12;
+      longint unsigned commit_cycles[$];
+      bit watch_commits;
+      if (!$value$plusargs("util_jobs=%d", jobs)) jobs = 72;
       rng = new(seed);
       next_free = 48'h0C00_0000_0000;
       mem.clear();
@@ -1180,7 +1197,7 @@ package ion_env_pkg;
       start_service();
       commits_posted = 0;
       commits_applied = 0;
-      if (period != 0) start_commits(period, tabs);
+      signature = 0;
       for (int n = 0; n < jobs; n++) begin
         ion_job_stim js;
         ion_job_desc d;
@@ -1202,13 +1219,34 @@ package ion_env_pkg;
           js.max_bags = 6;
           if (!js.randomize()) ion_log::fail("job randomize failed");
         end
+        signature = signature * 31 + js.num_bags;
+        foreach (js.indices[i]) signature = signature * 31 + js.indices[i];
         d = place_job(js, v.table_id, v.dim);
         post(n % 8, d, 0);
         if (n % 8 == 7) for (int r = 0; r < 8; r++) doorbell(r);
       end
+
+      // Start the commits once the stimulus is drawn, so that their versions take no random
+      // numbers from it
+      if (period != 0) start_commits(period, tabs);
+      watch_commits = 1;
+      fork
+        begin
+          int unsigned seen;
+          seen = 0;
+          while (watch_commits) begin
+            @(posedge sys.clk);
+            if (commits_applied != seen) begin
+              seen = commits_applied;
+              commit_cycles.push_back(sys.cycle);
+            end
+          end
+        end
+      join_none
       for (int r = 0; r < 8; r++) doorbell(r);
       while (!sb.all_done()) repeat (100) @(posedge sys.clk);
       if (period != 0) stop_commits();
+      watch_commits = 0;
       wait_done();
       sb.final_checks(1);
 
@@ -1216,9 +1254,16 @@ package ion_env_pkg;
       lo = axi.row_beat_cycles.size() / 10;
       hi = axi.row_beat_cycles.size() * 9 / 10;
       util = real'(hi - lo) / real'(axi.row_beat_cycles[hi] - axi.row_beat_cycles[lo]);
-      $display("[%0d] %0d row beats in %0d read-channel cycles = %.2f%% (window: beats %0d to %0d of %0d)",
+      window_commits = 0;
+      foreach (commit_cycles[i]) begin
+        if (commit_cycles[i] >= axi.row_beat_cycles[lo] && commit_cycles[i] <= axi.row_beat_cycles[hi]) begin
+          window_commits++;
+        end
+      end
+      $display("[%0d] %0d row beats in %0d read-channel cycles = %.2f%% (window: beats %0d to %0d of %0d, cycles %0d to %0d, %0d commits)",
                sys.cycle, hi - lo, axi.row_beat_cycles[hi] - axi.row_beat_cycles[lo],
-               util * 100.0, lo, hi, axi.row_beat_cycles.size());
+               util * 100.0, lo, hi, axi.row_beat_cycles.size(), axi.row_beat_cycles[lo],
+               axi.row_beat_cycles[hi], window_commits);
     endtask
 
     // Commit one table of the list every period cycles, in a thread of its own

@@ -65,6 +65,7 @@ top-errors:
 top-abort:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,37,$(TOP_OUT)/abort,+test=abort +seed=37 +out=$(TOP_OUT)/abort,ion_top)
 
+# Utilization of 72 jobs, then of the same jobs with a commit every 2,000 cycles
 top-util:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,41,$(TOP_OUT)/util,+test=util +seed=41 +out=$(TOP_OUT)/util)
 
