@@ -186,3 +186,15 @@ is not yet in the suite says so.
        (``y = add(p, c)``, ``c = sub(y, z)``), so a pair's value is ``s + c``
        everywhere.
      - ``top-fp-steps``, ``py-selftest`` (compensation sign), ``py-bound-top``
+   * - V-2
+     - A merged bag whose used partials have a gap, such as partials 0 and 2
+       without 1. Row ``i`` goes to partial ``i mod 8``, so only a poisoned
+       bag, which is not merged, can leave a gap, and the merge logic for
+       absent inputs below present ones could never run.
+     - low
+     - The merge unit takes the used partials as 0 up to the bag size less
+       one and asserts it at its input (``ion_merge_used_contiguous``). The
+       specification states it under the merge tree.
+     - ``test-accum`` (used partials of every bag record), ``test-accmerge``
+       and the top-level tests (the assertion)
+

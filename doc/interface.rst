@@ -652,7 +652,9 @@ The eight partials of each element merge in a fixed tree. The leaves combine
 partials (0, 1), (2, 3), (4, 5) and (6, 7), the second level combines the
 results (01, 23) and (45, 67), and the root combines (0123, 4567). A node has a
 left input (the lower partials) and a right input. A node with both inputs
-absent is absent.
+absent is absent. The partials of a bag of ``n`` rows that receive a row are
+always partials 0 to ``min(n, 8) - 1``, so the absent partials are the highest
+ones and a node never has an absent left input beside a present right input.
 
 In sum and weighted-sum mode a node with one absent input passes the other
 input ``(s, c)`` on with -0 replaced by +0 in ``s`` and in ``c``. A node with

@@ -148,7 +148,6 @@ module ion_merge
   assign needs_free = !bag_i.job_end && !needs_read;
 
   assign read_bag_in.bank = bag_i.bank;
-  assign read_bag_in.used = bag_i.used;
   assign read_bag_in.size = size_of(bag_i.used);
   assign read_bag_in.max_mode = (bag_i.mode == ModeMax);
   assign read_bag_in.row_beats = bag_i.row_beats;
@@ -210,7 +209,6 @@ module ion_merge
       for (int unsigned partial = 0; partial < Partials; partial++) begin
         if (read_offset(bag_size, partial) == offset) begin
           planned[offset].tree.read.valid = 1'b1;
-          planned[offset].tree.read.present = read_bag.used[partial];
           planned[offset].tree.read.to_leaf = (partial % 2 == 0) && (partial + 1 < bag_size);
           planned[offset].tree.read.to_top = (bag_size == 1);
           planned[offset].tree.read.normalize = !read_bag.max_mode && (partial % 2 == 0) &&
@@ -316,7 +314,7 @@ module ion_merge
       slot_read     <= '0;
       slot_data     <= '0;
     end else begin
-      mrg_rd_en_o <= step_now.tree.read.valid && step_now.tree.read.present;
+      mrg_rd_en_o <= step_now.tree.read.valid;
       if (step_now.tree.read.valid) begin
         mrg_rd_bank_o <= step_now.bank;
         mrg_rd_addr_o <= {step_now.partial, step_now.beat};
@@ -444,6 +442,13 @@ module ion_merge
   ion_merge_credit_range :
   assert property (credits <= credit_t'(ResultDepth))
   else $error("ion_merge: result credits above the buffer depth");
+
+  // Row i goes to partial i mod 8, so a bag that is merged has used exactly
+  // partials 0 up to its size less one. Gaps occur only in poisoned bags.
+  ion_merge_used_contiguous :
+  assert property (bag_valid_i && (record.kind == RecMerged) |->
+    ((bag_i.used & (bag_i.used + Partials'(1))) == '0))
+  else $error("ion_merge: merged bag with used partials 0x%h", $sampled(bag_i.used));
 
   ion_merge_bag_size :
   assert property (read_bag_valid |-> (read_bag.size != '0))

@@ -84,7 +84,6 @@ package ion_merge_pkg;
   // What the tree does with one read and one node issue in a cycle
   typedef struct packed {
     logic valid;
-    logic present;
     logic to_leaf;
     logic to_top;
     logic normalize;
@@ -108,7 +107,6 @@ package ion_merge_pkg;
   // Bag waiting for its reads
   typedef struct packed {
     logic                 bank;
-    logic [Partials-1:0]  used;
     logic [SizeWidth-1:0] size;
     logic                 max_mode;
     logic [4:0]           row_beats;

@@ -28,7 +28,6 @@ module ion_merge_tree
     ion_dest_e dest;
     logic      normalize;
     logic      max_mode;
-    logic      present;
   } tag_t;
 
   if (Cfg.lanes != Lanes || Cfg.partials != Partials) begin : gen_cfg_check
@@ -72,16 +71,7 @@ module ion_merge_tree
   end
 
   // Hold the left partial of a leaf
-  logic   leaf_present;
   pairs_t leaf_pairs;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaf_present <= 1'b0;
-    end else if (step.read.valid && step.read.to_leaf) begin
-      leaf_present <= step.read.present;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (step.read.valid && step.read.to_leaf) begin
@@ -90,14 +80,15 @@ module ion_merge_tree
   end
 
   // Node lanes
+  // Both inputs of every issue are tied present. A merged bag uses partials 0
+  // up to its size less one, and a partial without a partner passes its leaf
+  // as a normalized read, so no issued node lacks an input.
   tag_t tag_pipe[NodeLatency];
   tag_t emerging;
   tag_t issue_tag;
   logic issue_valid;
   pairs_t issue_left;
   pairs_t issue_right;
-  logic issue_left_present;
-  logic issue_right_present;
   pairs_t node_pairs;
   logic [Lanes-1:0] node_valid;
 
@@ -109,8 +100,8 @@ module ion_merge_tree
         .rst_n        (rst_n),
         .in_valid     (issue_valid),
         .in_max       (issue_tag.max_mode),
-        .left_present (issue_left_present),
-        .right_present(issue_right_present),
+        .left_present (1'b1),
+        .right_present(1'b1),
         .left_s       (issue_left[Base+:32]),
         .left_c       (issue_left[Base+32+:32]),
         .right_s      (issue_right[Base+:32]),
@@ -149,30 +140,9 @@ module ion_merge_tree
   assign root_right_load = emerging.valid && (emerging.dest == DestRootRight);
 
   // Hold registers of the pair and root nodes
-  logic   pair_present;
   pairs_t pair_pairs;
-  logic   root_left_present;
-  logic   root_right_present;
   pairs_t root_left_pairs;
   pairs_t root_right_pairs;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_present       <= 1'b0;
-      root_left_present  <= 1'b0;
-      root_right_present <= 1'b0;
-    end else begin
-      if (pair_load) begin
-        pair_present <= emerging.present;
-      end
-      if (root_left_load) begin
-        root_left_present <= emerging.present;
-      end
-      if (root_right_load) begin
-        root_right_present <= emerging.present;
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (pair_load) begin
@@ -188,33 +158,25 @@ module ion_merge_tree
 
   // Issue the node that the schedule names for this cycle
   always_comb begin
-    issue_tag           = '0;
-    issue_left          = node_pairs;
-    issue_right         = node_pairs;
-    issue_left_present  = emerging.present;
-    issue_right_present = emerging.present;
+    issue_tag   = '0;
+    issue_left  = node_pairs;
+    issue_right = node_pairs;
     if (step.issue.left == LeftLeaf) begin
-      issue_left         = leaf_pairs;
-      issue_left_present = leaf_present;
+      issue_left = leaf_pairs;
     end else if (step.issue.left == LeftPair) begin
-      issue_left         = pair_pairs;
-      issue_left_present = pair_present;
+      issue_left = pair_pairs;
     end else if (step.issue.left == LeftRoot) begin
-      issue_left         = root_left_pairs;
-      issue_left_present = root_left_present;
+      issue_left = root_left_pairs;
     end
     if (step.issue.right == RightRead) begin
-      issue_right         = read_pairs;
-      issue_right_present = step.read.present;
+      issue_right = read_pairs;
     end else if (step.issue.right == RightRoot) begin
-      issue_right         = root_right_pairs;
-      issue_right_present = root_right_present;
+      issue_right = root_right_pairs;
     end
     issue_tag.valid     = step.issue.valid;
     issue_tag.dest      = step.issue.dest;
     issue_tag.normalize = step.issue.normalize;
     issue_tag.max_mode  = step.issue.max_mode;
-    issue_tag.present   = step.issue.valid && (issue_left_present || issue_right_present);
   end
 
   assign issue_valid = issue_tag.valid;
@@ -307,14 +269,6 @@ module ion_merge_tree
   ion_merge_tree_one_top :
   assert property (!(top_from_read && emerging_top))
   else $error("ion_merge_tree: two top values in one cycle");
-
-  ion_merge_tree_top_present :
-  assert property (emerging_top |-> emerging.present)
-  else $error("ion_merge_tree: top value of a beat is absent");
-
-  ion_merge_tree_read_present :
-  assert property (top_from_read |-> step.read.present)
-  else $error("ion_merge_tree: single-partial beat without its partial");
 
   ion_merge_tree_tags_aligned :
   assert property (node_valid == {Lanes{emerging.valid}})
