@@ -197,4 +197,18 @@ is not yet in the suite says so.
        specification states it under the merge tree.
      - ``test-accum`` (used partials of every bag record), ``test-accmerge``
        and the top-level tests (the assertion)
-
+   * - V-3
+     - The merge result buffer of 16 entries of 512 bits is mapped to eight
+       register-file tiles of 128 entries, so 112 rows of every tile are
+       never used.
+     - low
+     - None. Single-row bags write and read one 512-bit result a cycle, which
+       takes the ports of eight 64-bit tiles, so narrower words would slow
+       them. A beat of three partials holds room for its result for at least
+       35 cycles from its start, and such beats start every 3 cycles, so at
+       least 12 results must fit. Those 6,144 bits are over
+       the 4,096-bit limit for flops, and in flops they take more cell area
+       than the eight tiles. A tile of 32 entries would fit the buffer, but
+       the RAM wrapper has one tile shape.
+     - ``make synth`` (storage against the plan), ``test-accmerge`` (merge
+       rate of bags of 1 to 8 rows)
