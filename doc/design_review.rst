@@ -186,3 +186,29 @@ is not yet in the suite says so.
        (``y = add(p, c)``, ``c = sub(y, z)``), so a pair's value is ``s + c``
        everywhere.
      - ``top-fp-steps``, ``py-selftest`` (compensation sign), ``py-bound-top``
+   * - V-2
+     - A merged bag whose used partials have a gap, such as partials 0 and 2
+       without 1. Row ``i`` goes to partial ``i mod 8``, so only a poisoned
+       bag, which is not merged, can leave a gap, and the merge logic for
+       absent inputs below present ones could never run.
+     - low
+     - The merge unit takes the used partials as 0 up to the bag size less
+       one and asserts it at its input (``ion_merge_used_contiguous``). The
+       specification states it under the merge tree.
+     - ``test-accum`` (used partials of every bag record), ``test-accmerge``
+       and the top-level tests (the assertion)
+   * - V-3
+     - The merge result buffer of 16 entries of 512 bits is mapped to eight
+       register-file tiles of 128 entries, so 112 rows of every tile are
+       never used.
+     - low
+     - None. Single-row bags write and read one 512-bit result a cycle, which
+       takes the ports of eight 64-bit tiles, so narrower words would slow
+       them. A beat of three partials holds room for its result for at least
+       35 cycles from its start, and such beats start every 3 cycles, so at
+       least 12 results must fit. Those 6,144 bits are over
+       the 4,096-bit limit for flops, and in flops they take more cell area
+       than the eight tiles. A tile of 32 entries would fit the buffer, but
+       the RAM wrapper has one tile shape.
+     - ``make synth`` (storage against the plan), ``test-accmerge`` (merge
+       rate of bags of 1 to 8 rows)
