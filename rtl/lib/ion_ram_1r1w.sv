@@ -25,9 +25,14 @@ module ion_ram_1r1w #(
 `endif
 
   if (UseMacros) begin : gen_macros
-    localparam int unsigned TileDepth = 128;
-    localparam int unsigned TileWidth = 64;
-    localparam int unsigned TileAddressWidth = 7;
+    // Pick the tile shape by depth
+    // Arrays of up to 32 entries take the 32-entry tile, so that a shallow,
+    // wide array does not leave most rows of the 128-entry tile unused.
+    localparam int unsigned ShallowTileDepth = 32;
+    localparam bit ShallowTiles = (Depth <= ShallowTileDepth);
+    localparam int unsigned TileDepth = ShallowTiles ? ShallowTileDepth : 128;
+    localparam int unsigned TileWidth = ShallowTiles ? 46 : 64;
+    localparam int unsigned TileAddressWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned PaddedWidth = Columns * TileWidth;
@@ -67,17 +72,31 @@ module ion_ram_1r1w #(
       assign row_read  = rd_en && (read_row == RowSelectWidth'(row));
 
       for (genvar column = 0; column < Columns; column++) begin : gen_column
-        fakeregfile_128x64 u_tile (
-            .rclk     (clk),
-            .ren_in   (row_read),
-            .raddr_in (read_entry),
-            .rdata_out(row_read_data[row][column*TileWidth+:TileWidth]),
-            .wclk     (clk),
-            .wen_in   (row_write),
-            .waddr_in (write_entry),
-            .wdata_in (padded_write_data[column*TileWidth+:TileWidth]),
-            .wmask_in (WriteMask[column*TileWidth+:TileWidth])
-        );
+        if (ShallowTiles) begin : gen_regfile_32x46
+          fakeregfile_32x46 u_tile (
+              .rclk     (clk),
+              .ren_in   (row_read),
+              .raddr_in (read_entry),
+              .rdata_out(row_read_data[row][column*TileWidth+:TileWidth]),
+              .wclk     (clk),
+              .wen_in   (row_write),
+              .waddr_in (write_entry),
+              .wdata_in (padded_write_data[column*TileWidth+:TileWidth]),
+              .wmask_in (WriteMask[column*TileWidth+:TileWidth])
+          );
+        end else begin : gen_regfile_128x64
+          fakeregfile_128x64 u_tile (
+              .rclk     (clk),
+              .ren_in   (row_read),
+              .raddr_in (read_entry),
+              .rdata_out(row_read_data[row][column*TileWidth+:TileWidth]),
+              .wclk     (clk),
+              .wen_in   (row_write),
+              .waddr_in (write_entry),
+              .wdata_in (padded_write_data[column*TileWidth+:TileWidth]),
+              .wmask_in (WriteMask[column*TileWidth+:TileWidth])
+          );
+        end
       end
     end
 

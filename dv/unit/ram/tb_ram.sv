@@ -2,7 +2,8 @@
 
 module tb_ram_check #(
     parameter int unsigned Depth = 16,
-    parameter int unsigned Width = 8
+    parameter int unsigned Width = 8,
+    parameter int unsigned TileDepth = 0
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -44,6 +45,21 @@ module tb_ram_check #(
       .rd_addr(rd_addr),
       .rd_data(rd_data)
   );
+
+  // Check the tile shape that the wrapper picked
+`ifdef ION_ASAP7_MACROS
+  if (TileDepth != 0) begin : gen_tile_check
+    initial begin
+      if (u_dut.gen_macros.TileDepth != TileDepth) begin
+        $error("[tb_ram %0dx%0d] tiles of %0d entries, expected %0d", Depth, Width,
+               u_dut.gen_macros.TileDepth, TileDepth);
+      end else begin
+        $display("[tb_ram %0dx%0d] tiles of %0d entries and %0d bits", Depth, Width,
+                 u_dut.gen_macros.TileDepth, u_dut.gen_macros.TileWidth);
+      end
+    end
+  end
+`endif
 
   function automatic word_t random_word();
     word_t word = '0;
@@ -128,7 +144,7 @@ endmodule
 
 module tb_ram;
 
-  localparam int unsigned Instances = 5;
+  localparam int unsigned Instances = 8;
   localparam int unsigned TimeoutCycles = 1_000_000;
 
   logic                        clk = 1'b0;
@@ -183,8 +199,9 @@ module tb_ram;
 
   // Arrays that fill part of a tile
   tb_ram_check #(
-      .Depth(200),
-      .Width(40)
+      .Depth    (200),
+      .Width    (40),
+      .TileDepth(128)
   ) u_deep (
       .clk   (clk),
       .rst_n (rst_n),
@@ -193,8 +210,9 @@ module tb_ram;
   );
 
   tb_ram_check #(
-      .Depth(48),
-      .Width(100)
+      .Depth    (48),
+      .Width    (100),
+      .TileDepth(128)
   ) u_wide (
       .clk   (clk),
       .rst_n (rst_n),
@@ -204,13 +222,49 @@ module tb_ram;
 
   // Reorder buffer shape
   tb_ram_check #(
-      .Depth(512),
-      .Width(256)
+      .Depth    (512),
+      .Width    (256),
+      .TileDepth(128)
   ) u_large (
       .clk   (clk),
       .rst_n (rst_n),
       .cycles(cycles),
       .done  (done[4])
+  );
+
+  // Arrays of up to 32 entries on the small tile
+  tb_ram_check #(
+      .Depth    (16),
+      .Width    (512),
+      .TileDepth(32)
+  ) u_result (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycles(cycles),
+      .done  (done[5])
+  );
+
+  tb_ram_check #(
+      .Depth    (32),
+      .Width    (140),
+      .TileDepth(32)
+  ) u_shallow (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycles(cycles),
+      .done  (done[6])
+  );
+
+  // First depth on the large tile
+  tb_ram_check #(
+      .Depth    (33),
+      .Width    (130),
+      .TileDepth(128)
+  ) u_boundary (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycles(cycles),
+      .done  (done[7])
   );
 
 endmodule
