@@ -19,7 +19,11 @@ set cell_libs [list \
   $lib_dir/asap7sc7p5t_OA_${vt}_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_${vt}_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz]
-set macro_libs [list $lib_dir/fakeregfile_128x64.lib]
+set macro_cells [list fakeregfile_128x64 fakeregfile_32x46]
+set macro_libs {}
+foreach cell $macro_cells {
+  lappend macro_libs $lib_dir/$cell.lib
+}
 
 # Read the standard cells first, since the first library sets the time unit
 puts "synth: libraries $vt SS, macros [llength $macro_libs]"
@@ -66,7 +70,11 @@ while {[gets $list_file line] >= 0} {
 }
 close $list_file
 puts "synth: $top from [llength $sources] files of $file_list"
-read_rtl -top $top -define ION_ASAP7_MACROS -blackbox fakeregfile_128x64 {*}$sources
+set blackboxes {}
+foreach cell $macro_cells {
+  lappend blackboxes -blackbox $cell
+}
+read_rtl -top $top -define ION_ASAP7_MACROS {*}$blackboxes {*}$sources
 read_sdc $sdc
 
 synthesize
