@@ -7,17 +7,21 @@ import sys
 from collections import defaultdict
 
 # Arrays of the storage plan that map to register-file tiles: a pattern for
-# the path of the RAM wrapper instance, and the tiles of the plan.
+# the path of the RAM wrapper instance, the tiles of the plan and their cell.
+# The wrapper takes the 32-entry tile for arrays of up to 32 entries and the
+# 128-entry tile for deeper ones.
+LARGE_TILE = "fakeregfile_128x64"
+SMALL_TILE = "fakeregfile_32x46"
 MACRO_ARRAYS = [
-    ("Reorder data buffer", r"^u_rob\.u_buffer$", 16),
-    ("Partial banks", r"^u_accum\.gen_bank\[[01]\]\.u_bank$", 32),
-    ("Table directory", r"^u_vermgr\.u_directory$", 2),
+    ("Reorder data buffer", r"^u_rob\.u_buffer$", 16, LARGE_TILE),
+    ("Partial banks", r"^u_accum\.gen_bank\[[01]\]\.u_bank$", 32, LARGE_TILE),
+    ("Table directory", r"^u_vermgr\.u_directory$", 2, LARGE_TILE),
     # Tokens take release queue entries of their own, so the queue holds 256
     # entries rather than one per tag
-    ("Release queue", r"^u_rob\.u_queue$", 4),
-    # Short bags keep up to 16 merged results in flight; the tiles are 128
-    # deep, so 16 of their entries are used
-    ("Merge result buffer", r"^u_merge\.u_out\.u_result_ram$", 8),
+    ("Release queue", r"^u_rob\.u_queue$", 4, LARGE_TILE),
+    # Short bags keep up to 16 merged results in flight, so 512 bits take 12
+    # tiles of 46 bits with 16 of their 32 entries used
+    ("Merge result buffer", r"^u_merge\.u_out\.u_result_ram$", 12, SMALL_TILE),
 ]
 
 # Arrays of the storage plan that stay in flops: a pattern for the register
@@ -27,7 +31,6 @@ FLOP_ARRAYS = [
     ("Job table", r"^u_ctrl\.u_admit\.jobs_q$", None),
 ]
 
-MACRO_CELL = "fakeregfile_128x64"
 PATHS_SHOWN = 10
 
 SCALARS = {
@@ -142,18 +145,20 @@ def report_cells(summary):
 
 def report_storage(summary, failures):
     print("Storage against the plan")
-    print(f"  {'Array':<26}{'Plan':>14}{'Found':>14}  Result")
+    print(f"  {'Array':<26}{'Plan':>14}{'Found':>14}  {'Cell':<20}Result")
     matched = set()
-    for label, pattern, tiles in MACRO_ARRAYS:
+    for label, pattern, tiles, tile_cell in MACRO_ARRAYS:
         groups = [(wrapper, cell, count) for wrapper, cell, count in summary["macro_group"]
                   if re.search(pattern, wrapper)]
         matched.update(wrapper for wrapper, _, _ in groups)
-        found = sum(count for _, cell, count in groups if cell == MACRO_CELL)
-        others = [cell for _, cell, _ in groups if cell != MACRO_CELL]
+        found = sum(count for _, cell, count in groups if cell == tile_cell)
+        others = sorted({cell for _, cell, _ in groups if cell != tile_cell})
         result = "ok" if found == tiles and not others else "MISMATCH"
-        if result != "ok":
-            failures.append(f"{label}: {found} tiles where the plan has {tiles}")
-        print(f"  {label:<26}{tiles:>8} tiles{found:>8} tiles  {result}")
+        if found != tiles:
+            failures.append(f"{label}: {found} x {tile_cell} where the plan has {tiles}")
+        if others:
+            failures.append(f"{label}: {', '.join(others)} where the plan has only {tile_cell}")
+        print(f"  {label:<26}{tiles:>8} tiles{found:>8} tiles  {tile_cell:<20}{result}")
         for wrapper, cell, count in groups:
             print(f"    {wrapper}: {count} x {cell}")
     for wrapper, cell, count in summary["macro_group"]:
