@@ -202,13 +202,18 @@ is not yet in the suite says so.
        register-file tiles of 128 entries, so 112 rows of every tile are
        never used.
      - low
-     - None. Single-row bags write and read one 512-bit result a cycle, which
-       takes the ports of eight 64-bit tiles, so narrower words would slow
-       them. A beat of three partials holds room for its result for at least
-       35 cycles from its start, and such beats start every 3 cycles, so at
-       least 12 results must fit. Those 6,144 bits are over
-       the 4,096-bit limit for flops, and in flops they take more cell area
-       than the eight tiles. A tile of 32 entries would fit the buffer, but
-       the RAM wrapper has one tile shape.
-     - ``make synth`` (storage against the plan), ``test-accmerge`` (merge
-       rate of bags of 1 to 8 rows)
+     - The RAM wrapper picks the tile shape by depth. An array of up to 32
+       entries is tiled with the 32-entry register file of 46 bits, and a
+       deeper one with the 128-entry tile. The buffer keeps its 512-bit word,
+       because single-row bags write and read one result a cycle. A beat of
+       three partials holds room for its result for at least 35 cycles from
+       its start, and such beats start every 3 cycles, so at least 12 results
+       must fit. Those 6,144 bits are over the 4,096-bit limit for flops. The
+       buffer now takes 12 tiles of 32 entries, with 16 of their 32 rows
+       used, and the 40 bits of padding are masked off on write. By the
+       Liberty area of each tile, that is 989 µm² against 2,202 µm² for the
+       eight large tiles.
+     - ``test-ram-macros`` (16 × 512 and 32 × 140 arrays on the small tile,
+       33 × 130 on the large one), ``make synth`` (storage against the plan,
+       12 ``fakeregfile_32x46`` tiles), ``test-accmerge`` (merge rate of bags
+       of 1 to 8 rows)
