@@ -210,9 +210,9 @@ is not yet in the suite says so.
        its start, and such beats start every 3 cycles, so at least 12 results
        must fit. Those 6,144 bits are over the 4,096-bit limit for flops. The
        buffer now takes 12 tiles of 32 entries, with 16 of their 32 rows
-       used, and the 40 bits of padding are masked off on write. By the
-       Liberty area of each tile, that is 989 µm² against 2,202 µm² for the
-       eight large tiles.
+       used, and the 40 bits of padding are masked off on write.
+       ``make synth`` counts 989 µm² for the 12 tiles, against 2,202 µm² for
+       the eight large tiles.
      - ``test-ram-macros`` (16 × 512 and 32 × 140 arrays on the small tile,
        33 × 130 on the large one), ``make synth`` (storage against the plan,
        12 ``fakeregfile_32x46`` tiles), ``test-accmerge`` (merge rate of bags
