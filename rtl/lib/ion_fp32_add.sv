@@ -18,23 +18,29 @@ module ion_fp32_add #(
   localparam int unsigned FracWidth = 23;
   localparam int unsigned SigWidth = FracWidth + 1;
   // Significand with guard, round and sticky bits below it
-  localparam int unsigned AlignWidth = SigWidth + 3;
+  localparam int unsigned GuardWidth = 3;
+  localparam int unsigned AlignWidth = SigWidth + GuardWidth;
   // Aligned significand plus a carry bit above it
   localparam int unsigned MagWidth = AlignWidth + 1;
+  // Aligned bits above the sticky bit
+  localparam int unsigned KeptWidth = AlignWidth - 1;
   localparam int unsigned ShiftWidth = 5;
-  localparam int unsigned MaxShift = (1 << ShiftWidth) - 1;
-  localparam int unsigned ShiftSpan = AlignWidth + MaxShift;
-  localparam int unsigned CountWidth = $clog2(MagWidth);
+  // Difference of the near path, a significand and its guard bit
+  localparam int unsigned NearWidth = SigWidth + 1;
+  localparam int unsigned CountWidth = $clog2(NearWidth + 1);
 
   localparam logic [ExpWidth-1:0] ExpMax = '1;
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
 
   typedef logic [ExpWidth-1:0] exp_t;
+  typedef logic [ExpWidth:0] exp_diff_t;
   typedef logic [FracWidth-1:0] frac_t;
   typedef logic [SigWidth-1:0] sig_t;
   typedef logic [AlignWidth-1:0] align_t;
+  typedef logic [KeptWidth-1:0] kept_t;
   typedef logic [MagWidth-1:0] mag_t;
   typedef logic [ShiftWidth-1:0] shift_t;
+  typedef logic [NearWidth-1:0] near_t;
   typedef logic [CountWidth-1:0] count_t;
 
   typedef struct packed {
@@ -43,23 +49,55 @@ module ion_fp32_add #(
     logic sign;
   } special_t;
 
+  // The addend is the aligned smaller operand, already inverted for a
+  // subtraction, and the guard carry is the carry out of its guard, round
+  // and sticky bits. A near subtraction has exponents at most one apart.
   typedef struct packed {
     special_t special;
     logic     sign;
     logic     subtract;
+    logic     near_subtract;
     exp_t     exponent;
     sig_t     major;
-    align_t   minor;
+    mag_t     addend;
+    logic     guard_carry;
   } align_stage_t;
 
   typedef struct packed {
     special_t special;
     logic     sign;
     logic     subtract;
+    logic     near_subtract;
     exp_t     exponent;
     mag_t     magnitude;
-    count_t   shift;
+    count_t   count;
+    logic     capped;
   } sum_stage_t;
+
+  // Shift a significand right, keeping the bits above the sticky position.
+  // The lowest level goes first, because the high bits of a difference are
+  // the last to leave its carry chain.
+  function automatic kept_t align_kept(sig_t sig, shift_t shift);
+    kept_t value;
+    value = {sig, 2'b00};
+    for (int level = 0; level < ShiftWidth; level++) begin
+      if (shift[level]) begin
+        value = value >> (1 << level);
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic shift_t trailing_zeros(sig_t sig);
+    shift_t count;
+    count = shift_t'(SigWidth);
+    for (int bit_index = SigWidth - 1; bit_index >= 0; bit_index--) begin
+      if (sig[bit_index]) begin
+        count = shift_t'(bit_index);
+      end
+    end
+    return count;
+  endfunction
 
   // Unpack operands
   logic  a_sign;
@@ -105,51 +143,79 @@ module ion_fp32_add #(
   end
 
   // Compare exponents
-  logic [ExpWidth:0] a_minus_b;
-  exp_t              b_minus_a;
-  logic              b_exp_larger;
-  logic              exp_equal;
-  logic              b_sig_larger;
-  logic              swap;
-  exp_t              exp_diff;
+  exp_diff_t a_minus_b;
+  exp_diff_t b_minus_a;
+  logic      b_exp_larger;
+  logic      exp_equal;
+  logic      exp_near;
+  logic      b_sig_larger;
+  logic      swap;
+  logic      subtract;
 
   assign a_minus_b = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
-  assign b_minus_a = b_exp_eff - a_exp_eff;
+  assign b_minus_a = {1'b0, b_exp_eff} - {1'b0, a_exp_eff};
   assign b_exp_larger = a_minus_b[ExpWidth];
   assign exp_equal = (a_exp_eff == b_exp_eff);
+  assign exp_near = exp_equal || (a_minus_b == exp_diff_t'(1)) || (b_minus_a == exp_diff_t'(1));
   assign b_sig_larger = (b_sig > a_sig);
-  assign exp_diff = b_exp_larger ? b_minus_a : a_minus_b[ExpWidth-1:0];
-
-  // The full swap waits on the significand compare, but only the unshifted
-  // operands use it. The shifter input is picked by exponent alone.
   assign swap = b_exp_larger || (exp_equal && b_sig_larger);
+  assign subtract = a_sign ^ b_sign;
 
-  // Align the smaller operand
-  shift_t                 align_shift;
-  sig_t                   shift_source;
-  logic   [ShiftSpan-1:0] shift_window;
-  align_t                 shifted;
-  logic                   sticky;
+  // Align each operand to the other's exponent
+  // Each shifter takes the low bits of its own difference and is cleared by
+  // the upper bits, which also clear it when its operand is the larger one.
+  // The two results are then ORed, so that neither shifter waits for the
+  // exponent compare. Equal exponents take the unshifted operand.
+  logic   a_beyond;
+  logic   b_beyond;
+  kept_t  a_kept;
+  kept_t  b_kept;
+  kept_t  kept;
+  shift_t a_zeros;
+  shift_t b_zeros;
+  logic   a_sticky;
+  logic   b_sticky;
+  logic   sticky;
 
-  assign align_shift = (exp_diff > exp_t'(MaxShift)) ? shift_t'(MaxShift) : exp_diff[ShiftWidth-1:0];
-  assign shift_source = b_exp_larger ? a_sig : b_sig;
-  assign shift_window = {shift_source, {(ShiftSpan - SigWidth) {1'b0}}} >> align_shift;
-  assign shifted = shift_window[ShiftSpan-1-:AlignWidth];
-  assign sticky = |shift_window[MaxShift-1:0];
+  assign a_beyond = (b_minus_a[ExpWidth:ShiftWidth] != '0);
+  assign b_beyond = (a_minus_b[ExpWidth:ShiftWidth] != '0);
+  assign a_kept   = a_beyond ? '0 : align_kept(a_sig, b_minus_a[ShiftWidth-1:0]);
+  assign b_kept   = b_beyond ? '0 : align_kept(b_sig, a_minus_b[ShiftWidth-1:0]);
+
+  always_comb begin
+    if (!exp_equal) begin
+      kept = a_kept | b_kept;
+    end else if (swap) begin
+      kept = {a_sig, 2'b00};
+    end else begin
+      kept = {b_sig, 2'b00};
+    end
+  end
+
+  // Form the sticky bit beside the shifters
+  // A significand bit i reaches the sticky position once the other exponent
+  // is larger by at least i + 3, so the trailing zero count decides it. The
+  // test fails for the operand with the larger exponent, so the two results
+  // are ORed rather than selected by the swap.
+  assign a_zeros = trailing_zeros(a_sig);
+  assign b_zeros = trailing_zeros(b_sig);
+  assign a_sticky = (a_sig != '0) && !b_minus_a[ExpWidth] &&
+      (b_minus_a[ExpWidth-1:0] >= exp_t'(a_zeros) + exp_t'(3));
+  assign b_sticky = (b_sig != '0) && !a_minus_b[ExpWidth] &&
+      (a_minus_b[ExpWidth-1:0] >= exp_t'(b_zeros) + exp_t'(3));
+  assign sticky = a_sticky || b_sticky;
 
   align_stage_t align_next;
 
   always_comb begin
-    align_next.special  = special_in;
-    align_next.sign     = swap ? b_sign : a_sign;
-    align_next.subtract = a_sign ^ b_sign;
-    align_next.exponent = b_exp_larger ? b_exp_eff : a_exp_eff;
-    align_next.major    = swap ? b_sig : a_sig;
-    if (exp_equal) begin
-      align_next.minor = swap ? {a_sig, 3'b000} : {b_sig, 3'b000};
-    end else begin
-      align_next.minor = {shifted[AlignWidth-1:1], shifted[0] | sticky};
-    end
+    align_next.special       = special_in;
+    align_next.sign          = swap ? b_sign : a_sign;
+    align_next.subtract      = subtract;
+    align_next.near_subtract = subtract && exp_near;
+    align_next.exponent      = b_exp_larger ? b_exp_eff : a_exp_eff;
+    align_next.major         = swap ? b_sig : a_sig;
+    align_next.addend        = {1'b0, kept, sticky} ^ {MagWidth{subtract}};
+    align_next.guard_carry   = subtract && (kept[GuardWidth-2:0] == '0) && !sticky;
   end
 
   // Register the aligned operands
@@ -171,50 +237,72 @@ module ion_fp32_add #(
   end
 
   // Add or subtract significands
-  mag_t magnitude;
-  mag_t minor_operand;
+  // The major operand has no bits below its significand, so the low bits of
+  // the sum are the addend's own, and their carry is formed a stage early.
+  logic [         GuardWidth-1:0] low_sum;
+  logic [MagWidth-GuardWidth-1:0] high_sum;
+  mag_t                           magnitude;
 
-  assign minor_operand = align_q.subtract ? ~{1'b0, align_q.minor} : {1'b0, align_q.minor};
-  assign magnitude = {1'b0, align_q.major, 3'b000} + minor_operand + mag_t'(align_q.subtract);
+  assign low_sum = align_q.addend[GuardWidth-1:0] + GuardWidth'(align_q.subtract);
+  assign high_sum = {1'b0, align_q.major} + align_q.addend[MagWidth-1:GuardWidth] +
+      (MagWidth - GuardWidth)'(align_q.guard_carry);
+  assign magnitude = {high_sum, low_sum};
 
-  // Cap the normalization shift at the exponent so that tiny results stay
-  // subnormal. A marker bit limits the leading zero count.
-  mag_t   limit_marker;
+  // Anticipate the leading one of a near difference
+  // Only a near subtraction can cancel more than one place. Its operands
+  // have no round or sticky bits, and the major one is the larger. The
+  // indicator's first one is at the leading one of the difference or one
+  // place above it.
+  near_t near_major;
+  near_t near_addend;
+  near_t indicator;
+
+  assign near_major = {align_q.major, 1'b0};
+  assign near_addend = align_q.addend[MagWidth-2-:NearWidth];
+  assign indicator = ~(near_major ^ near_addend) &
+      ({near_major[NearWidth-2:0], 1'b0} | {near_addend[NearWidth-2:0], 1'b1});
+
+  // Cap the count at the exponent so that tiny results stay subnormal
+  near_t  limit_marker;
   count_t marker_index;
-  mag_t   count_source;
+  near_t  count_source;
+  count_t count;
+  logic   capped;
 
-  assign marker_index = count_t'(MagWidth - 1) - align_q.exponent[CountWidth-1:0];
+  assign marker_index = count_t'(NearWidth) - align_q.exponent[CountWidth-1:0];
 
   always_comb begin
     limit_marker = '0;
-    if (align_q.exponent < exp_t'(MagWidth)) begin
+    if (align_q.exponent <= exp_t'(NearWidth)) begin
       limit_marker[marker_index] = 1'b1;
     end
   end
 
-  assign count_source = magnitude | limit_marker;
-
-  // Count leading zeros
-  count_t leading_zeros;
+  assign count_source = indicator | limit_marker;
 
   always_comb begin
-    leading_zeros = count_t'(MagWidth - 1);
-    for (int bit_index = 0; bit_index < MagWidth; bit_index++) begin
+    count = count_t'(NearWidth);
+    for (int bit_index = 0; bit_index < NearWidth; bit_index++) begin
       if (count_source[bit_index]) begin
-        leading_zeros = count_t'(MagWidth - 1 - bit_index);
+        count = count_t'(NearWidth - 1 - bit_index);
       end
     end
   end
 
+  assign capped = (align_q.exponent <= exp_t'(NearWidth)) &&
+      (count == align_q.exponent[CountWidth-1:0] - count_t'(1));
+
   sum_stage_t sum_next;
 
   always_comb begin
-    sum_next.special   = align_q.special;
-    sum_next.sign      = align_q.sign;
-    sum_next.subtract  = align_q.subtract;
-    sum_next.exponent  = align_q.exponent;
-    sum_next.magnitude = magnitude;
-    sum_next.shift     = leading_zeros;
+    sum_next.special       = align_q.special;
+    sum_next.sign          = align_q.sign;
+    sum_next.subtract      = align_q.subtract;
+    sum_next.near_subtract = align_q.near_subtract;
+    sum_next.exponent      = align_q.exponent;
+    sum_next.magnitude     = magnitude;
+    sum_next.count         = count;
+    sum_next.capped        = capped;
   end
 
   // Register the sum
@@ -235,35 +323,100 @@ module ion_fp32_add #(
     sum_side <= align_side;
   end
 
-  // Normalize
-  mag_t              normalized;
-  logic [ExpWidth:0] result_exp;
-  logic              hidden;
-  exp_t              packed_exp;
+  // Choose the path
+  // A near difference whose leading one stays in place may need rounding, so
+  // the far path takes it.
+  logic near_path;
 
-  assign normalized = sum_q.magnitude << sum_q.shift;
-  assign result_exp = {1'b0, sum_q.exponent} + 1'b1 - {{(ExpWidth + 1 - CountWidth) {1'b0}}, sum_q.shift};
-  assign hidden = normalized[MagWidth-1];
-  assign packed_exp = hidden ? result_exp[ExpWidth-1:0] : '0;
+  assign near_path = sum_q.near_subtract && !sum_q.magnitude[MagWidth-2];
 
-  // Round to nearest even
-  logic                          round_bit;
-  logic                          sticky_bit;
-  logic                          round_up;
-  logic [ExpWidth+FracWidth-1:0] rounded;
+  // Normalize the near difference, which is exact
+  near_t                          near_difference;
+  near_t                          near_shifted;
+  logic                           near_adjust;
+  near_t                          near_normalized;
+  exp_t                           near_exp;
+  exp_t                           near_exp_adjusted;
+  logic  [ExpWidth+FracWidth-1:0] near_result;
 
-  assign round_bit = normalized[3];
-  assign sticky_bit = |normalized[2:0];
-  assign round_up = round_bit && (sticky_bit || normalized[4]);
-  assign rounded = {packed_exp, normalized[MagWidth-2-:FracWidth]} + (ExpWidth + FracWidth)'(round_up);
+  assign near_difference = sum_q.magnitude[MagWidth-2-:NearWidth];
+  assign near_shifted = near_difference << sum_q.count;
+  assign near_adjust = !near_shifted[NearWidth-1] && !sum_q.capped;
+  assign near_normalized = near_adjust ? {near_shifted[NearWidth-2:0], 1'b0} : near_shifted;
+  assign near_exp = sum_q.exponent - exp_t'(sum_q.count);
+  assign near_exp_adjusted = sum_q.exponent - exp_t'(sum_q.count) - exp_t'(1);
+
+  always_comb begin
+    near_result[FracWidth-1:0] = near_normalized[NearWidth-2:1];
+    if (!near_normalized[NearWidth-1]) begin
+      near_result[ExpWidth+FracWidth-1:FracWidth] = '0;
+    end else if (near_adjust) begin
+      near_result[ExpWidth+FracWidth-1:FracWidth] = near_exp_adjusted;
+    end else begin
+      near_result[ExpWidth+FracWidth-1:FracWidth] = near_exp;
+    end
+  end
+
+  // Round the far sum, normalized by at most one place either way
+  // The significand above the lowest rounding position and its increment
+  // are formed side by side, and each rounding position selects from them.
+  frac_t                          upper;
+  frac_t                          upper_next;
+  logic                           far_carry;
+  logic                           far_keep;
+  logic                           round_up;
+  logic                           frac_carry;
+  logic                           hidden;
+  exp_t                           far_base_exp;
+  frac_t                          far_frac;
+  logic  [ExpWidth+FracWidth-1:0] far_result;
+  logic                           overflow;
+  mag_t                           far_sum;
+
+  assign far_sum = sum_q.magnitude;
+  assign upper = far_sum[MagWidth-2-:FracWidth];
+  assign upper_next = upper + frac_t'(1);
+  assign far_carry = far_sum[MagWidth-1];
+  assign far_keep = far_sum[MagWidth-2] || (sum_q.exponent == exp_t'(1));
+
+  always_comb begin
+    if (far_carry) begin
+      round_up     = far_sum[3] && ((|far_sum[2:0]) || far_sum[4]);
+      frac_carry   = round_up && (&far_sum[MagWidth-2:4]);
+      hidden       = 1'b1;
+      far_base_exp = sum_q.exponent + exp_t'(1);
+      far_frac     = round_up ? upper_next[FracWidth-1:0] : upper[FracWidth-1:0];
+    end else if (far_keep) begin
+      round_up = far_sum[2] && ((|far_sum[1:0]) || far_sum[3]);
+      frac_carry = round_up && (&far_sum[MagWidth-3:3]);
+      hidden = far_sum[MagWidth-2];
+      far_base_exp = sum_q.exponent;
+      far_frac = {
+        (round_up && far_sum[3]) ? upper_next[FracWidth-2:0] : upper[FracWidth-2:0],
+        far_sum[3] ^ round_up
+      };
+    end else begin
+      round_up = far_sum[1] && (far_sum[0] || far_sum[2]);
+      frac_carry = round_up && (&far_sum[MagWidth-4:2]);
+      hidden = far_sum[MagWidth-3];
+      far_base_exp = sum_q.exponent - exp_t'(1);
+      far_frac = {
+        (round_up && far_sum[3] && far_sum[2]) ? upper_next[FracWidth-3:0] : upper[FracWidth-3:0],
+        far_sum[3:2] + 2'(round_up)
+      };
+    end
+  end
+
+  assign far_result[FracWidth-1:0] = far_frac;
+  assign far_result[ExpWidth+FracWidth-1:FracWidth] = (hidden ? far_base_exp : '0) +
+      exp_t'(frac_carry);
+  assign overflow = far_carry && (sum_q.exponent == ExpMax - exp_t'(1));
 
   // Select special results
   logic        is_zero;
-  logic        overflow;
   logic [31:0] result;
 
-  assign is_zero  = (sum_q.magnitude == '0);
-  assign overflow = (result_exp == {1'b0, ExpMax});
+  assign is_zero = (sum_q.magnitude == '0);
 
   always_comb begin
     if (sum_q.special.is_nan) begin
@@ -272,10 +425,12 @@ module ion_fp32_add #(
       result = {sum_q.special.sign, ExpMax, frac_t'(0)};
     end else if (is_zero) begin
       result = {sum_q.sign && !sum_q.subtract, 31'd0};
+    end else if (near_path) begin
+      result = {sum_q.sign, near_result};
     end else if (overflow) begin
       result = {sum_q.sign, ExpMax, frac_t'(0)};
     end else begin
-      result = {sum_q.sign, rounded};
+      result = {sum_q.sign, far_result};
     end
   end
 
@@ -304,9 +459,36 @@ module ion_fp32_add #(
 
   logic valid_expected;
   logic inputs_known;
+  logic sum_known;
 
   assign valid_expected = $past(in_valid && rst_n, 3) && $past(rst_n, 2) && $past(rst_n);
   assign inputs_known   = $past(!$isunknown({a, b}), 3);
+  assign sum_known      = sum_valid && !$isunknown(sum_q);
+
+  // Reference sticky bit, the OR of every bit that the alignment drops
+  logic b_dropped;
+
+  always_comb begin
+    if (a_minus_b < exp_diff_t'(3)) begin
+      b_dropped = 1'b0;
+    end else if (a_minus_b >= exp_diff_t'(AlignWidth)) begin
+      b_dropped = (b_sig != '0);
+    end else begin
+      b_dropped = |(b_sig & ((sig_t'(1) << (a_minus_b - exp_diff_t'(2))) - sig_t'(1)));
+    end
+  end
+
+  // Reference leading zero count of the near difference
+  count_t near_zeros;
+
+  always_comb begin
+    near_zeros = count_t'(NearWidth);
+    for (int bit_index = 0; bit_index < NearWidth; bit_index++) begin
+      if (near_difference[bit_index]) begin
+        near_zeros = count_t'(NearWidth - 1 - bit_index);
+      end
+    end
+  end
 
   ion_out_valid_known :
   assert property (!$isunknown(out_valid));
@@ -319,6 +501,26 @@ module ion_fp32_add #(
 
   ion_nan_canonical :
   assert property (out_valid && (sum[30:23] == ExpMax) && (sum[22:0] != '0) |-> sum == CanonicalNan);
+
+  ion_sticky_from_zeros :
+  assert property (in_valid && !$isunknown({a, b}) && !b_exp_larger |-> b_sticky == b_dropped);
+
+  ion_major_not_smaller :
+  assert property (align_valid && !$isunknown(
+      align_q
+  ) && align_q.subtract |-> !magnitude[MagWidth-1]);
+
+  ion_count_within_one :
+  assert property (sum_known && near_path && !is_zero |->
+      sum_q.capped ? (near_zeros >= sum_q.count) :
+          ((near_zeros == sum_q.count) || (near_zeros == sum_q.count + count_t'(1))));
+
+  ion_near_exact :
+  assert property (sum_known && near_path |-> !near_normalized[0]);
+
+  ion_far_one_place :
+  assert property (sum_known && !near_path && !is_zero |->
+      (far_sum[MagWidth-1-:3] != '0) || (sum_q.exponent == exp_t'(1)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
