@@ -28,6 +28,9 @@ module ion_merge_node
 
   // A forced result carries its sum from the first stage and takes its
   // compensation from the compensation adder, which then adds +0 at the end.
+  // Its adder operands are +0, so its error term is +0 as well. Only a sum
+  // that overflows leaves an infinite error term, and its compensation is
+  // replaced by +0 after the last adder rather than before it.
   typedef struct packed {
     word_t major;
     word_t minor;
@@ -40,15 +43,20 @@ module ion_merge_node
     word_t minor;
     word_t comp;
     logic  forced;
+    logic  overflow;
   } error_side_t;
 
   typedef struct packed {
     word_t s;
     word_t comp;
     logic  forced;
+    logic  overflow;
   } low_side_t;
 
-  typedef struct packed {word_t s;} final_side_t;
+  typedef struct packed {
+    word_t s;
+    logic  overflow;
+  } final_side_t;
 
   function automatic logic is_nan(logic [30:0] magnitude);
     return (magnitude[30:23] == 8'hFF) && (magnitude[22:0] != '0);
@@ -217,10 +225,11 @@ module ion_merge_node
   assign overflow = !sum_side.forced && is_inf(sum_raw[30:0]);
 
   always_comb begin
-    error_side_in.s      = sum_side.forced ? sum_side.forced_s : sum_raw;
-    error_side_in.minor  = sum_side.minor;
-    error_side_in.comp   = overflow ? PlusZero : comp_sum;
-    error_side_in.forced = sum_side.forced || overflow;
+    error_side_in.s        = sum_side.forced ? sum_side.forced_s : sum_raw;
+    error_side_in.minor    = sum_side.minor;
+    error_side_in.comp     = overflow ? PlusZero : comp_sum;
+    error_side_in.forced   = sum_side.forced;
+    error_side_in.overflow = overflow;
   end
 
   // Recover the rounding error, z = s - big
@@ -248,9 +257,10 @@ module ion_merge_node
   low_side_t e_side;
   low_side_t e_side_in;
 
-  assign e_side_in.s      = z_side.s;
-  assign e_side_in.comp   = z_side.comp;
-  assign e_side_in.forced = z_side.forced;
+  assign e_side_in.s        = z_side.s;
+  assign e_side_in.comp     = z_side.comp;
+  assign e_side_in.forced   = z_side.forced;
+  assign e_side_in.overflow = z_side.overflow;
 
   ion_fp32_add #(
       .side_t(low_side_t)
@@ -267,7 +277,12 @@ module ion_merge_node
   );
 
   // Compensation, c = (c1 + c2) + e
+  final_side_t final_side_in;
   final_side_t out_side;
+  word_t       c_value;
+
+  assign final_side_in.s        = e_side.s;
+  assign final_side_in.overflow = e_side.overflow;
 
   ion_fp32_add #(
       .side_t(final_side_t)
@@ -276,14 +291,15 @@ module ion_merge_node
       .rst_n    (rst_n),
       .in_valid (e_valid),
       .a        (e_side.comp),
-      .b        (e_side.forced ? PlusZero : e_value),
-      .in_side  (final_side_t'(e_side.s)),
+      .b        (e_value),
+      .in_side  (final_side_in),
       .out_valid(out_valid),
-      .sum      (out_c),
+      .sum      (c_value),
       .out_side (out_side)
   );
 
   assign out_s = out_side.s;
+  assign out_c = out_side.overflow ? PlusZero : c_value;
 
   // Assertions
   default disable iff (!rst_n);
@@ -294,6 +310,10 @@ module ion_merge_node
   ion_merge_node_adders_aligned :
   assert property (sum_valid == comp_valid)
   else $error("ion_merge_node: pair and compensation sums out of step");
+
+  ion_merge_node_forced_error_zero :
+  assert property (e_valid && e_side.forced |-> e_value == PlusZero)
+  else $error("ion_merge_node: forced result with error term %h", e_value);
 
   ion_merge_node_inputs_known :
   assert property (in_valid |-> !$isunknown({in_max, left_present, right_present}))
