@@ -177,17 +177,24 @@ module ion_bf16_mul #(
                              : {normalized[ProductWidth-3:0], {(FracWidth - ProductWidth + 2) {1'b0}}};
 
   // Scale and round a subnormal result
-  scaled_t                          scaled;
-  logic                             round_bit;
-  logic                             sticky_bit;
-  logic                             round_up;
-  logic    [ExpWidth+FracWidth-1:0] subnormal;
+  // Rounding needs bits below the fraction, so it happens only where the
+  // product is shifted right and leaves fewer bits than the product has. The
+  // increment then stays within the low bits and never reaches the exponent.
+  scaled_t                    scaled;
+  frac_t                      scaled_frac;
+  logic                       round_bit;
+  logic                       sticky_bit;
+  logic                       round_up;
+  logic    [ProductWidth-1:0] rounded_low;
+  frac_t                      subnormal_frac;
 
   assign scaled = scaled_t'(product_q.product) << product_q.scale;
+  assign scaled_frac = scaled[ScaleFraction+:FracWidth];
   assign round_bit = scaled[ScaleFraction-1];
   assign sticky_bit = |scaled[ScaleFraction-2:0];
   assign round_up = round_bit && (sticky_bit || scaled[ScaleFraction]);
-  assign subnormal = {exp_t'(0), scaled[ScaleFraction+:FracWidth]} + (ExpWidth + FracWidth)'(round_up);
+  assign rounded_low = scaled_frac[ProductWidth-1:0] + ProductWidth'(round_up);
+  assign subnormal_frac = {scaled_frac[FracWidth-1:ProductWidth], rounded_low};
 
   // Select the result
   logic        underflow;
@@ -205,7 +212,7 @@ module ion_bf16_mul #(
     end else if (product_q.is_zero) begin
       result = {product_q.sign, 31'd0};
     end else if (underflow) begin
-      result = {product_q.sign, subnormal};
+      result = {product_q.sign, exp_t'(0), subnormal_frac};
     end else begin
       result = {product_q.sign, result_exp[ExpWidth-1:0], normal_frac};
     end
@@ -251,6 +258,11 @@ module ion_bf16_mul #(
 
   ion_nan_canonical :
   assert property (out_valid && (prod[30:23] == ExpMax) && (prod[22:0] != '0) |-> prod == CanonicalNan);
+
+  ion_round_within_low :
+  assert property (product_valid && !$isunknown(
+      product_q
+  ) && round_up |-> scaled_frac[FracWidth-1:ProductWidth-1] == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
