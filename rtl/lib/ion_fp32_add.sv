@@ -22,6 +22,8 @@ module ion_fp32_add #(
   localparam int unsigned AlignWidth = SigWidth + GuardWidth;
   // Aligned significand plus a carry bit above it
   localparam int unsigned MagWidth = AlignWidth + 1;
+  // Lower part of the significand adder, whose carry selects the upper part
+  localparam int unsigned LowWidth = MagWidth / 2;
   // Aligned bits above the sticky bit
   localparam int unsigned KeptWidth = AlignWidth - 1;
   localparam int unsigned ShiftWidth = 5;
@@ -36,9 +38,10 @@ module ion_fp32_add #(
   typedef logic [ExpWidth:0] exp_diff_t;
   typedef logic [FracWidth-1:0] frac_t;
   typedef logic [SigWidth-1:0] sig_t;
-  typedef logic [AlignWidth-1:0] align_t;
   typedef logic [KeptWidth-1:0] kept_t;
   typedef logic [MagWidth-1:0] mag_t;
+  typedef logic [LowWidth-1:0] low_t;
+  typedef logic [MagWidth-LowWidth-1:0] high_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [NearWidth-1:0] near_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -69,7 +72,10 @@ module ion_fp32_add #(
     logic     subtract;
     logic     near_subtract;
     exp_t     exponent;
-    mag_t     magnitude;
+    low_t     low;
+    logic     carry;
+    high_t    high;
+    high_t    high_carried;
     count_t   count;
     logic     capped;
   } sum_stage_t;
@@ -239,14 +245,21 @@ module ion_fp32_add #(
   // Add or subtract significands
   // The major operand has no bits below its significand, so the low bits of
   // the sum are the addend's own, and their carry is formed a stage early.
-  logic [         GuardWidth-1:0] low_sum;
-  logic [MagWidth-GuardWidth-1:0] high_sum;
-  mag_t                           magnitude;
+  // The upper part is formed for either carry from the lower part and
+  // registered both ways, so that no carry chain runs the full width.
+  logic  [       GuardWidth-1:0] guard_sum;
+  logic  [LowWidth-GuardWidth:0] low_sum;
+  high_t                         high_sum;
+  high_t                         high_sum_carried;
 
-  assign low_sum = align_q.addend[GuardWidth-1:0] + GuardWidth'(align_q.subtract);
-  assign high_sum = {1'b0, align_q.major} + align_q.addend[MagWidth-1:GuardWidth] +
-      (MagWidth - GuardWidth)'(align_q.guard_carry);
-  assign magnitude = {high_sum, low_sum};
+  assign guard_sum = align_q.addend[GuardWidth-1:0] + GuardWidth'(align_q.subtract);
+  assign low_sum = {1'b0, align_q.major[LowWidth-GuardWidth-1:0]} +
+      {1'b0, align_q.addend[LowWidth-1:GuardWidth]} +
+      (LowWidth - GuardWidth + 1)'(align_q.guard_carry);
+  assign high_sum = {1'b0, align_q.major[SigWidth-1:LowWidth-GuardWidth]} +
+      align_q.addend[MagWidth-1:LowWidth];
+  assign high_sum_carried = {1'b0, align_q.major[SigWidth-1:LowWidth-GuardWidth]} +
+      align_q.addend[MagWidth-1:LowWidth] + high_t'(1);
 
   // Anticipate the leading one of a near difference
   // Only a near subtraction can cancel more than one place. Its operands
@@ -300,7 +313,10 @@ module ion_fp32_add #(
     sum_next.subtract      = align_q.subtract;
     sum_next.near_subtract = align_q.near_subtract;
     sum_next.exponent      = align_q.exponent;
-    sum_next.magnitude     = magnitude;
+    sum_next.low           = {low_sum[LowWidth-GuardWidth-1:0], guard_sum};
+    sum_next.carry         = low_sum[LowWidth-GuardWidth];
+    sum_next.high          = high_sum;
+    sum_next.high_carried  = high_sum_carried;
     sum_next.count         = count;
     sum_next.capped        = capped;
   end
@@ -323,12 +339,17 @@ module ion_fp32_add #(
     sum_side <= align_side;
   end
 
+  // Select the upper part of the sum
+  mag_t magnitude;
+
+  assign magnitude = {sum_q.carry ? sum_q.high_carried : sum_q.high, sum_q.low};
+
   // Choose the path
   // A near difference whose leading one stays in place may need rounding, so
   // the far path takes it.
   logic near_path;
 
-  assign near_path = sum_q.near_subtract && !sum_q.magnitude[MagWidth-2];
+  assign near_path = sum_q.near_subtract && !magnitude[MagWidth-2];
 
   // Normalize the near difference, which is exact
   near_t                          near_difference;
@@ -339,7 +360,7 @@ module ion_fp32_add #(
   exp_t                           near_exp_adjusted;
   logic  [ExpWidth+FracWidth-1:0] near_result;
 
-  assign near_difference = sum_q.magnitude[MagWidth-2-:NearWidth];
+  assign near_difference = magnitude[MagWidth-2-:NearWidth];
   assign near_shifted = near_difference << sum_q.count;
   assign near_adjust = !near_shifted[NearWidth-1] && !sum_q.capped;
   assign near_normalized = near_adjust ? {near_shifted[NearWidth-2:0], 1'b0} : near_shifted;
@@ -373,7 +394,7 @@ module ion_fp32_add #(
   logic                           overflow;
   mag_t                           far_sum;
 
-  assign far_sum = sum_q.magnitude;
+  assign far_sum = magnitude;
   assign upper = far_sum[MagWidth-2-:FracWidth];
   assign upper_next = upper + frac_t'(1);
   assign far_carry = far_sum[MagWidth-1];
@@ -385,7 +406,7 @@ module ion_fp32_add #(
       frac_carry   = round_up && (&far_sum[MagWidth-2:4]);
       hidden       = 1'b1;
       far_base_exp = sum_q.exponent + exp_t'(1);
-      far_frac     = round_up ? upper_next[FracWidth-1:0] : upper[FracWidth-1:0];
+      far_frac     = round_up ? upper_next : upper;
     end else if (far_keep) begin
       round_up = far_sum[2] && ((|far_sum[1:0]) || far_sum[3]);
       frac_carry = round_up && (&far_sum[MagWidth-3:3]);
@@ -416,7 +437,7 @@ module ion_fp32_add #(
   logic        is_zero;
   logic [31:0] result;
 
-  assign is_zero = (sum_q.magnitude == '0);
+  assign is_zero = (magnitude == '0);
 
   always_comb begin
     if (sum_q.special.is_nan) begin
@@ -506,9 +527,7 @@ module ion_fp32_add #(
   assert property (in_valid && !$isunknown({a, b}) && !b_exp_larger |-> b_sticky == b_dropped);
 
   ion_major_not_smaller :
-  assert property (align_valid && !$isunknown(
-      align_q
-  ) && align_q.subtract |-> !magnitude[MagWidth-1]);
+  assert property (sum_known && sum_q.subtract |-> !magnitude[MagWidth-1]);
 
   ion_count_within_one :
   assert property (sum_known && near_path && !is_zero |->
