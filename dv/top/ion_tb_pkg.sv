@@ -559,6 +559,7 @@ package ion_tb_pkg;
     longint unsigned last_out_b;
     longint unsigned post_cycle;
     ion_job_expect chosen;
+    ion_job_expect also[$];
     int unsigned bags_seen;
     logic [31:0] record[4];
     bit mismatch_reported;
@@ -604,6 +605,7 @@ package ion_tb_pkg;
     beat_t results[addr_t];
 
     int unsigned jobs_done;
+    int unsigned ambiguous_jobs;
     int unsigned bags_checked;
     longint unsigned elements_checked;
     longint unsigned last_progress;
@@ -929,8 +931,19 @@ package ion_tb_pkg;
       end else begin
         ion_log::checks++;
         rec.chosen = rec.cand[accepted];
+
+        // An outcome that fits another version too leaves the version unknown, so the reads
+        // of each fitting version are allowed and none is required
+        for (int i = accepted + 1; i < rec.cand.size(); i++) begin
+          if (rec.alive[i] && rec.cand[i].version != rec.chosen.version &&
+              outcome_mismatch(rec, rec.cand[i], status, first_bad, cookie) == "") begin
+            rec.also.push_back(rec.cand[i]);
+          end
+        end
+        if (rec.also.size() != 0) ambiguous_jobs++;
       end
-      count_reads(rec, status);
+      count_reads(rec, rec.chosen, status, rec.also.size() != 0);
+      foreach (rec.also[i]) count_reads(rec, rec.also[i], status, 1);
       bags_checked += bags_written(rec, rec.chosen) == 32'hFFFF_FFFF ? 0 : bags_written(rec, rec.chosen);
       write_dump(rec);
       last_progress = sys.cycle;
@@ -1006,10 +1019,9 @@ package ion_tb_pkg;
     endfunction
 
     // Add the reads of the chosen outcome
-    function void count_reads(ion_job_rec rec, logic [31:0] status);
-      ion_job_expect x;
+    function void count_reads(ion_job_rec rec, ion_job_expect x, logic [31:0] status,
+                              bit only_allowed);
       int unsigned written;
-      x = rec.chosen;
       if (!x.admitted_bags) return;
       written = 0;
       for (int unsigned b = 0; b < x.written.size(); b++) begin
@@ -1018,7 +1030,7 @@ package ion_tb_pkg;
       for (int unsigned b = 0; b < x.bag_row_addr.size(); b++) begin
         for (int unsigned i = 0; i < x.bag_row_addr[b].size(); i++) begin
           bit required;
-          required = x.bag_row_req[b][i] && !(status[StAborted] && b >= written);
+          required = x.bag_row_req[b][i] && !(status[StAborted] && b >= written) && !only_allowed;
           for (int unsigned k = 0; k < x.version.dim / 16; k++) begin
             addr_t a;
             a = x.bag_row_addr[b][i] + k * 32;
