@@ -12,7 +12,8 @@ TOP_DUMP_RUNS := smoke:smoke random-1:random random-2:random random-clean:random
 	order:order corners:corners commit-between-bags:commit_between_bags commits:commits \
 	errors:errors abort:abort util:util cancel:cancel ring-ops:ring_ops \
 	invalid-behind-long:invalid_behind_long abort-commit:abort_commit desc-err:desc_err \
-	write-errs:write_errs reset-outstanding:reset_outstanding reset-mid:reset_mid
+	write-errs:write_errs reset-outstanding:reset_outstanding reset-mid:reset_mid \
+	traffic-1:traffic traffic-2:traffic traffic-util:traffic_util
 
 # The cancelling stimulus, once the testbench has a test that loads it
 ifneq ($(filter top-stim,$(TESTS)),)

@@ -1,6 +1,7 @@
 -f rtl/ion_s.f
 dv/model/ion_fp_dpi_pkg.sv
 dv/model/ion_ref_pkg.sv
++incdir+dv/top
 dv/top/ion_tb_if.sv
 dv/top/ion_tb_pkg.sv
 dv/top/ion_env_pkg.sv

@@ -1925,6 +1925,8 @@ package ion_env_pkg;
       test_smoke_after_reset();
     endtask
 
+    `include "ion_test_traffic.svh"
+
     // Run the test named on the command line
     task run();
       $display("test %s, seed %0d", test_name, seed);
@@ -1950,6 +1952,8 @@ package ion_env_pkg;
         "desc_err": test_desc_err();
         "write_errs": test_write_errs();
         "reset_ready": test_reset_ready();
+        "traffic": test_traffic();
+        "traffic_util": test_traffic_util();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

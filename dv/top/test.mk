@@ -9,6 +9,7 @@ TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
 TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
 TESTS += top-reset-ready
+TESTS += top-traffic-1 top-traffic-2 top-traffic-util
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -90,6 +91,18 @@ top-write-errs:
 # RREADY and BREADY in the first cycle after each reset
 top-reset-ready:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,71,$(TOP_OUT)/reset-ready,+test=reset_ready +seed=71 +first_cycle_ready +out=$(TOP_OUT)/reset-ready,ion_top)
+
+# Full random traffic on eight rings with commits, ring changes and errors at random times.
+# For a longer run, add +traffic_cycles=N and a +max_cycles=N above it to the same arguments.
+top-traffic-1:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,73,$(TOP_OUT)/traffic-1,+test=traffic +seed=73 +out=$(TOP_OUT)/traffic-1,ion_top)
+
+top-traffic-2:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,79,$(TOP_OUT)/traffic-2,+test=traffic +seed=79 +out=$(TOP_OUT)/traffic-2,ion_top)
+
+# Row data share of rings 0 to 6 with ring 7 left alone, then paused, drained, rebased and resized
+top-traffic-util:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util)
 
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator

@@ -1,0 +1,903 @@
+// Traffic tests with commits, ring changes and errors
+
+    // Traffic state
+    int unsigned traffic_cycles;
+    ion_rng ops_rng;
+    int traffic_tables[$];
+    int unsigned table_dim[64];
+    int unsigned table_stride[64];
+    int unsigned table_rows[64];
+    int unsigned traffic_posted;
+    bit weight_err_due;
+    int unsigned records_read[8];
+    int unsigned ring_area[8];
+    bit ring_op_busy[8];
+    int posting_ring = -1;
+    bit traffic_stop;
+    int unsigned traffic_threads;
+    bit refused_busy;
+    addr_t desc_err_at[8][int unsigned];
+    addr_t cpl_err_at[8][int unsigned];
+
+    // Traffic counts
+    int unsigned op_count[string];
+    int unsigned err_count[string];
+    int unsigned records_checked;
+    int unsigned status_count[10];
+    int unsigned gen_rule_holds;
+    int unsigned tables_removed;
+    int unsigned empty_commits;
+    int unsigned bag_rows_min = 32'hFFFF_FFFF;
+    int unsigned bag_rows_max_seen;
+    bit desc_err_ring[8];
+    bit cpl_err_ring[8];
+
+    // Read-channel monitor of the utilization passes
+    addr_t mon_addr[NumRowIds][$];
+    int unsigned mon_len[NumRowIds][$];
+    int unsigned mon_sent[NumRowIds];
+    addr_t mon_skip_lo;
+    addr_t mon_skip_hi;
+    longint unsigned mon_other[$];
+    longint unsigned mon_all[$];
+    bit mon_on;
+    longint unsigned op_done_cycles[$];
+
+    function void count_op(string what);
+      op_count[what] = op_count.exists(what) ? op_count[what] + 1 : 1;
+    endfunction
+
+    function void count_err(string what);
+      err_count[what] = err_count.exists(what) ? err_count[what] + 1 : 1;
+    endfunction
+
+    // New version of a table in a fresh region, with the table's dimension and stride
+    function ion_version traffic_version(int table_id);
+      ion_version v;
+      int unsigned rows;
+      // Keep the row count of most versions, so that few indices fall out of range by chance
+      rows = (table_rows[table_id] != 0 && rng.percent(75)) ? table_rows[table_id] : rng.range(16, 6000);
+      if (table_rows[table_id] == 0) table_rows[table_id] = rows;
+      v = make_version(table_id, table_dim[table_id], rows, table_stride[table_id], 112, 136,
+                       rng.percent(30) ? 4096 - 32 * rng.range(1, 8) : 0);
+
+      // Give a few rows of some versions a read error
+      if (rng.percent(60)) begin
+        repeat (rng.range(2, 6)) begin
+          addr_t a;
+          a = v.base + addr_t'(rng.range(0, rows - 1)) * addr_t'(v.stride) +
+              32 * rng.range(0, v.dim / 16 - 1);
+          errs.add(KindRow, a, a + 32, rng.percent(50) ? RespSlvErr : RespDecErr);
+          count_err("row");
+        end
+      end
+      return v;
+    endfunction
+
+    // A host must not reuse a generation whose retire event it has not popped
+    function bit gen_reuse_blocked(int table_id);
+      int unsigned next_gen;
+      int g;
+      next_gen = (sb.requested_gen[table_id] + 1) & 16'hFFFF;
+      if (!sb.versions.exists(table_id) || !sb.versions[table_id].first(g)) return 0;
+      do begin
+        bit popped;
+        popped = sb.event_seen.exists(table_id) && sb.event_seen[table_id].exists(g);
+        if (sb.versions[table_id][g].valid && (g & 16'hFFFF) == next_gen && !popped) return 1;
+      end while (sb.versions[table_id].next(g));
+      return 0;
+    endfunction
+
+    // Read the completion records that RING_CPL_IDX has released, as a host does
+    function void read_records();
+      for (int r = 0; r < 8; r++) begin
+        int unsigned ready;
+        if (!ring_used[r]) continue;
+        ready = (sb.last_cpl_idx[r] - records_read[r]) & 16'hFFFF;
+        repeat (ready) begin
+          int unsigned j;
+          beat_t beat;
+          ion_job_rec rec;
+          j = records_read[r];
+          beat = mem.read_beat(ring_cpl[r] + (j % ring_size[r]) * 32);
+          if (!sb.by_ring[r].exists(j) || !sb.by_ring[r][j].done) begin
+            ion_log::fail($sformatf("ring %0d: completion index passed %0d before its record was written",
+                                    r, j));
+          end else begin
+            rec = sb.by_ring[r][j];
+            ion_log::check(beat[127:0] == {rec.record[3], rec.record[2], rec.record[1],
+                                           rec.record[0]} && beat[127:96] == {13'b0, 3'(r), 16'(j)},
+                           $sformatf("ring %0d index %0d: record in memory 0x%032h, written 0x%08h %08h %08h %08h",
+                                     r, j, beat[127:0], rec.record[3], rec.record[2],
+                                     rec.record[1], rec.record[0]));
+            records_checked++;
+            for (int b = 0; b < 10; b++) if (rec.record[0][b]) status_count[b]++;
+          end
+
+          // The slot is free again, so its injected errors go
+          if (desc_err_at[r].exists(j)) begin
+            errs.remove(KindDesc, desc_err_at[r][j]);
+            desc_err_at[r].delete(j);
+          end
+          if (cpl_err_at[r].exists(j)) begin
+            errs.remove(KindWrite, cpl_err_at[r][j]);
+            cpl_err_at[r].delete(j);
+          end
+          records_read[r]++;
+        end
+      end
+    endfunction
+
+    // Error on the metadata beat that holds an address
+    function void meta_error(addr_t a);
+      errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32,
+               rng.percent(50) ? RespSlvErr : RespDecErr);
+    endfunction
+
+    // Build one random job for ring r, with errors at a low rate
+    function void traffic_job(int r, int table_id, bit big);
+      ion_job_stim js;
+      ion_job_desc d;
+      ion_version v;
+      ion_version cands[$];
+      addr_t slot;
+      int due;
+      v = sb.active_version(table_id);
+      js = new_job_stim((v != null && v.valid) ? v.rows : 100);
+      js.srandom(rng.next());
+      js.bad_index_pct = rng.percent(10) ? 1 : 0;
+      js.long_bag_pct = rng.percent(3) ? 20 : 0;
+      js.bad_offsets_pct = 3;
+      js.max_bags = rng.percent(20) ? 1 : job_bags_max;
+      if (!js.randomize()) ion_log::fail("job randomize failed");
+      if (big) begin
+        js.num_bags = 2;
+        js.post_randomize();
+        js.bag_rows[1] = MaxBag;
+        js.bag_rows[0] = 0;
+        js.num_indices = MaxBag;
+        js.offsets[1] = js.offsets[0];
+        js.offsets[2] = js.offsets[0] + MaxBag;
+        js.indices = new[MaxBag];
+        js.weights = new[MaxBag];
+        foreach (js.indices[i]) begin
+          js.indices[i] = rng.range(0, js.table_rows - 1);
+          js.weights[i] = {rng.range(0, 1) == 1, 8'(rng.range(118, 132)), 7'(rng.next())};
+        end
+      end
+      foreach (js.bag_rows[b]) begin
+        if (js.bag_rows[b] < bag_rows_min) bag_rows_min = js.bag_rows[b];
+        if (js.bag_rows[b] > bag_rows_max_seen && js.bag_rows[b] <= MaxBag) begin
+          bag_rows_max_seen = js.bag_rows[b];
+        end
+      end
+      d = place_job(js, table_id, table_dim[table_id]);
+      if (!big && rng.percent(2)) d.mode = 3;
+
+      // Inject one error kind in every 16 jobs, in turn
+      due = big ? -1 : int'(traffic_posted % 16);
+      if (!big) traffic_posted++;
+      if (due == 3) begin
+        meta_error(d.offsets_addr + 4 * rng.range(0, js.num_bags));
+        count_err("offsets");
+      end
+      if (due == 5 && js.num_indices > 0) begin
+        meta_error(d.index_addr + 4 * rng.range(0, js.num_indices - 1));
+        count_err("index");
+      end
+      if (due == 7) weight_err_due = 1;
+      if (weight_err_due && !big && d.mode == 1 && js.num_indices > 0) begin
+        meta_error(d.weight_addr + 2 * rng.range(0, js.num_indices - 1));
+        count_err("weight");
+        weight_err_due = 0;
+      end
+      if (due == 9 && js.num_bags > 0) begin
+        addr_t a;
+        a = d.out_addr + addr_t'(rng.range(0, js.num_bags - 1)) * d.out_stride;
+        errs.add(KindWrite, a, a + 32, rng.percent(50) ? RespSlvErr : RespDecErr);
+        count_err("output");
+      end
+
+      // Descriptor and completion errors, removed once the host has read the record
+      slot = ring_desc[r] + (prod[r] % ring_size[r]) * 64;
+      if (due == 11) begin
+        errs.add(KindDesc, slot, slot + 64, rng.percent(50) ? RespSlvErr : RespDecErr);
+        desc_err_at[r][prod[r]] = slot;
+        desc_err_ring[r] = 1;
+        count_err("descriptor");
+      end
+      if (due == 13) begin
+        addr_t c;
+        c = ring_cpl[r] + (prod[r] % ring_size[r]) * 32;
+        errs.add(KindWrite, c, c + 32, rng.percent(50) ? RespSlvErr : RespDecErr);
+        cpl_err_at[r][prod[r]] = c;
+        cpl_err_ring[r] = 1;
+        count_err("completion");
+      end
+      d.store(mem, slot, rng.next());
+      candidates(table_id, cands);
+      void'(sb.add_job(r, prod[r], errs, cands, 0));
+      prod[r]++;
+    endfunction
+
+    // Keep every open ring supplied with jobs
+    task traffic_poster(int unsigned depth);
+      traffic_threads++;
+      while (!traffic_stop) begin
+        int open[$];
+        int r;
+        read_records();
+        for (int q = 0; q < 8; q++) begin
+          if (ring_used[q] && !ring_closed[q] && prod[q] - records_read[q] < ring_size[q] &&
+              prod[q] - sb.next_cpl[q] < depth) open.push_back(q);
+        end
+        if (open.size() == 0) begin
+          repeat (20) @(posedge sys.clk);
+          continue;
+        end
+        r = open[rng.range(0, open.size() - 1)];
+        posting_ring = r;
+        traffic_job(r, traffic_tables[rng.range(0, traffic_tables.size() - 1)], 0);
+        if (rng.percent(70)) doorbell(r);
+        if (rng.percent(20)) for (int q = 0; q < 8; q++) if (ring_used[q] && !ring_closed[q]) doorbell(q);
+        posting_ring = -1;
+        if (sb.jobs.size() % 50 == 0) begin
+          $display("[%0d] posted %0d jobs, %0d completed, %0d commits", sys.cycle, sb.jobs.size(),
+                   sb.jobs_done, commits_posted);
+        end
+      end
+      traffic_threads--;
+    endtask
+
+    // Commit random table masks, on average well within every 2,000 cycles
+    task traffic_commits();
+      traffic_threads++;
+      while (!traffic_stop) begin
+        logic [63:0] mask;
+        repeat (rng.range(100, 2000)) @(posedge sys.clk);
+        if (traffic_stop) break;
+        mask = 0;
+        if (rng.percent(5)) begin
+          empty_commits++;
+        end else begin
+          foreach (traffic_tables[i]) begin
+            int t;
+            ion_version active;
+            t = traffic_tables[i];
+            if (!rng.percent(40)) continue;
+            if (gen_reuse_blocked(t)) begin
+              gen_rule_holds++;
+              continue;
+            end
+            active = sb.active_version(t);
+            if (active != null && active.valid && rng.percent(5)) begin
+              ion_version gone;
+              gone = new();
+              gone.table_id = t;
+              gone.gen = sb.requested_gen[t] + 1;
+              gone.valid = 0;
+              gone.dim = table_dim[t];
+              gone.stride = table_stride[t];
+
+              // Remove the table by an invalid staging write or by no staging write
+              if (rng.percent(50)) stage(gone);
+              else pending_version[t] = gone;
+              tables_removed++;
+            end else begin
+              stage(traffic_version(t));
+            end
+            mask[t] = 1;
+          end
+        end
+        commit(mask);
+      end
+      traffic_threads--;
+    endtask
+
+    // Take a ring out of posting once no post to it is under way
+    task close_ring(int r);
+      ring_closed[r] = 1;
+      while (posting_ring == r) @(posedge sys.clk);
+      if (rung[r] != prod[r]) doorbell(r);
+    endtask
+
+    task traffic_pause(int r, int unsigned hold);
+      logic [31:0] cons_a;
+      logic [31:0] cons_b;
+      logic [31:0] data;
+      drv.write(ring_reg(r, RingCtrl), 32'h3);
+      repeat (1000) @(posedge sys.clk);
+      drv.read(ring_reg(r, RingCons), cons_a);
+      repeat (hold) @(posedge sys.clk);
+      drv.read(ring_reg(r, RingCons), cons_b);
+      ion_log::check(cons_a[15:0] == cons_b[15:0], $sformatf(
+                     "ring %0d consumer index moved from %0d to %0d while paused", r, cons_a[15:0],
+                     cons_b[15:0]));
+      drv.write(ring_reg(r, RingCtrl), 32'h1);
+      count_op("pause");
+    endtask
+
+    task traffic_drain(int r);
+      logic [31:0] data;
+      logic [31:0] cons;
+      close_ring(r);
+      cause_seen[8+r] = 0;
+      drv.write(ring_reg(r, RingCtrl), 32'h5);
+      drv.poll(ring_reg(r, RingStatus), 32'h3, 32'h3, 400000, data);
+      drv.read(ring_reg(r, RingCons), cons);
+      drv.read(ring_reg(r, RingCplIdx), data);
+      ion_log::check(data[15:0] == cons[15:0], $sformatf(
+                     "ring %0d drained with consumer %0d and completion index %0d", r, cons[15:0],
+                     data[15:0]));
+      wait_cause(8 + r, $sformatf("drain of ring %0d", r));
+      drv.write(ring_reg(r, RingCtrl), 32'h1);
+      ring_closed[r] = 0;
+      count_op("drain");
+    endtask
+
+    task traffic_abort(int r);
+      logic [31:0] data;
+      logic [31:0] cons;
+      close_ring(r);
+      cause_seen[8+r] = 0;
+      foreach (sb.jobs[k]) if (sb.jobs[k].ring == r && !sb.jobs[k].done) sb.jobs[k].abort_ok = 1;
+      drv.write(ring_reg(r, RingCtrl), 32'h9);
+      drv.poll(ring_reg(r, RingStatus), 32'h1, 32'h1, 400000, data);
+      drv.read(ring_reg(r, RingCons), cons);
+      drv.read(ring_reg(r, RingCplIdx), data);
+      ion_log::check(data[15:0] == cons[15:0], $sformatf(
+                     "ring %0d idle after abort with consumer %0d and completion index %0d", r,
+                     cons[15:0], data[15:0]));
+      wait_cause(8 + r, $sformatf("abort of ring %0d", r));
+      foreach (sb.jobs[k]) if (sb.jobs[k].ring == r && !sb.jobs[k].done) sb.jobs[k].abort_ok = 1;
+      drv.write(ring_reg(r, RingCtrl), 32'h1);
+      ring_closed[r] = 0;
+      count_op("abort");
+    endtask
+
+    // Disable an idle ring, give it new areas or a new size, and enable it again
+    task traffic_rebase(int r, bit new_areas, int unsigned size_log2);
+      logic [31:0] data;
+      longint unsigned start;
+      close_ring(r);
+
+      // Let every job complete and the host read every record
+      start = sys.cycle;
+      forever begin
+        read_records();
+        if (sb.next_cpl[r] == prod[r] && records_read[r] == prod[r]) break;
+        repeat (50) @(posedge sys.clk);
+        if (sys.cycle - start > 400000) begin
+          report_stall();
+          $fatal(1, "ring %0d: %0d of %0d jobs completed before its rebase", r, sb.next_cpl[r],
+                 prod[r]);
+        end
+      end
+
+      // Wait for the service to clear a halt of the last completion
+      repeat (100) @(posedge sys.clk);
+      drv.poll(ring_reg(r, RingStatus), 32'h4, 32'h0, 20000, data);
+      drv.write(ring_reg(r, RingCtrl), 32'h0);
+      drv.poll(ring_reg(r, RingStatus), 32'h1, 32'h1, 20000, data);
+
+      // Keep the service off the ring while its indices restart
+      ring_used[r] = 0;
+      if (new_areas || (1 << size_log2) > ring_area[r]) begin
+        ring_area[r] = 1 << size_log2;
+        ring_desc[r] = alloc(ring_area[r] * 64, 64);
+        ring_cpl[r] = alloc(ring_area[r] * 32, 32);
+        drv.write(ring_reg(r, RingDescLo), ring_desc[r][31:0]);
+        drv.write(ring_reg(r, RingDescHi), ring_desc[r][47:32]);
+        drv.write(ring_reg(r, RingCplLo), ring_cpl[r][31:0]);
+        drv.write(ring_reg(r, RingCplHi), ring_cpl[r][47:32]);
+      end
+      drv.write(ring_reg(r, RingSize), size_log2);
+      ring_size[r] = 1 << size_log2;
+
+      // Check the new setting and the indices
+      drv.read(ring_reg(r, RingSize), data);
+      ion_log::check(data == size_log2, $sformatf("RING_SIZE of disabled ring %0d reads 0x%08h, wrote %0d",
+                                                  r, data, size_log2));
+      drv.read(ring_reg(r, RingDescLo), data);
+      ion_log::check(data == ring_desc[r][31:0], $sformatf("RING_DESC_LO of ring %0d reads 0x%08h",
+                                                           r, data));
+      drv.read(ring_reg(r, RingCplLo), data);
+      ion_log::check(data == ring_cpl[r][31:0], $sformatf("RING_CPL_LO of ring %0d reads 0x%08h",
+                                                          r, data));
+      foreach (ring_idx_regs[i]) begin
+        drv.read(ring_reg(r, ring_idx_regs[i]), data);
+        ion_log::check(data == 0, $sformatf("ring %0d index register 0x%02h reads 0x%08h after a rebase",
+                                            r, ring_idx_regs[i], data));
+      end
+      drv.read(ring_reg(r, RingStatus), data);
+      ion_log::check(!data[5], $sformatf("ring %0d rebase while disabled and idle was refused: 0x%08h",
+                                         r, data));
+      prod[r] = 0;
+      rung[r] = 0;
+      records_read[r] = 0;
+      sb.set_ring(r, ring_desc[r], ring_size[r], ring_cpl[r]);
+      ring_used[r] = 1;
+      drv.write(ring_reg(r, RingCtrl), 32'h1);
+      ring_closed[r] = 0;
+      count_op(new_areas ? "rebase" : "resize");
+    endtask
+
+    // A rebase of an enabled ring is refused and leaves the ring as it was
+    task traffic_refused(int r);
+      logic [31:0] old_size;
+      logic [31:0] old_cpl;
+      logic [31:0] data;
+      drv.read(ring_reg(r, RingSize), old_size);
+      drv.read(ring_reg(r, RingCplLo), old_cpl);
+      drv.write(ring_reg(r, RingSize), old_size ^ 32'h1);
+      drv.write(ring_reg(r, RingCplLo), old_cpl + 32'h2000);
+      drv.read(ring_reg(r, RingSize), data);
+      ion_log::check(data == old_size, $sformatf("RING_SIZE of enabled ring %0d changed to 0x%08h",
+                                                 r, data));
+      drv.read(ring_reg(r, RingCplLo), data);
+      ion_log::check(data == old_cpl, $sformatf("RING_CPL_LO of enabled ring %0d changed to 0x%08h",
+                                                r, data));
+      drv.read(ring_reg(r, RingStatus), data);
+      ion_log::check(data[5], $sformatf("RING_STATUS of ring %0d 0x%08h after a refused rebase", r,
+                                        data));
+      drv.read(RegError, data);
+      ion_log::check(data == 32'h8, $sformatf("ERROR 0x%08h after a refused rebase", data));
+      drv.write(ring_reg(r, RingStatus), 32'h20);
+      drv.write(RegError, 32'h8);
+      count_op("refused rebase");
+    endtask
+
+    // Change random rings at random times, never more than one ring per thread
+    task traffic_ops(int thread_id);
+      traffic_threads++;
+      while (!traffic_stop) begin
+        int r;
+        int unsigned pick;
+        repeat (ops_rng.range(300, 3000)) @(posedge sys.clk);
+        if (traffic_stop) break;
+        do r = ops_rng.range(0, 7); while (ring_op_busy[r]);
+        ring_op_busy[r] = 1;
+        pick = ops_rng.range(0, 99);
+        $display("[%0d] ring change %0d on ring %0d", sys.cycle, pick, r);
+        if (pick < 25) traffic_pause(r, ops_rng.range(200, 4000));
+        else if (pick < 45) traffic_drain(r);
+        else if (pick < 58) traffic_abort(r);
+        else if (pick < 68) traffic_rebase(r, 1, $clog2(ring_size[r]));
+        else if (pick < 78) traffic_rebase(r, 0, ops_rng.range(1, 6));
+        else if (pick < 93 || refused_busy) begin
+          int unsigned w;
+          w = ops_rng.range(0, 15);
+          drv.write(ring_reg(r, RingWeight), w);
+          ring_weight[r] = w;
+          count_op("reweight");
+        end else begin
+          refused_busy = 1;
+          traffic_refused(r);
+          refused_busy = 0;
+        end
+        ring_op_busy[r] = 0;
+      end
+      traffic_threads--;
+    endtask
+
+    // Wait until every posted job has completed
+    task wait_jobs();
+      sb.last_progress = sys.cycle;
+      while (!sb.all_done()) begin
+        repeat (100) @(posedge sys.clk);
+        read_records();
+        if (sys.cycle - sb.last_progress > progress_limit) begin
+          report_stall();
+          $fatal(1, "no progress for %0d cycles with %0d jobs open", progress_limit,
+                 sb.jobs.size() - sb.jobs_done);
+        end
+      end
+    endtask
+
+    // Drain every ring, wait for every job and retire every version
+    task traffic_finish();
+      logic [31:0] data;
+      logic [63:0] mask;
+      int unsigned events;
+      traffic_stop = 1;
+      while (traffic_threads != 0) @(posedge sys.clk);
+      $display("[%0d] traffic stopped: %0d jobs posted, %0d completed", sys.cycle, sb.jobs.size(),
+               sb.jobs_done);
+      for (int r = 0; r < 8; r++) if (ring_used[r] && rung[r] != prod[r]) doorbell(r);
+      wait_jobs();
+
+      // Drain every ring once its jobs are done, and note halts that the service left
+      repeat (500) @(posedge sys.clk);
+      for (int r = 0; r < 8; r++) if (ring_used[r]) drv.write(ring_reg(r, RingCtrl), 32'h5);
+      for (int r = 0; r < 8; r++) begin
+        if (ring_used[r]) drv.poll(ring_reg(r, RingStatus), 32'h3, 32'h3, 100000, data);
+      end
+      $display("[%0d] every ring drained", sys.cycle);
+      wait_done();
+      for (int r = 0; r < 8; r++) begin
+        drv.read(ring_reg(r, RingStatus), data);
+        halt_status[r] |= data & 32'h1C;
+        if (data[2]) drv.write(ring_reg(r, RingStatus), 32'h1C);
+      end
+      read_records();
+      for (int r = 0; r < 8; r++) begin
+        ion_log::check(records_read[r] == prod[r], $sformatf(
+                       "ring %0d: host read %0d records of %0d jobs", r, records_read[r], prod[r]));
+      end
+
+      // Remove every table, so that every version retires
+      mask = 0;
+      foreach (traffic_tables[i]) begin
+        ion_version gone;
+        int t;
+        t = traffic_tables[i];
+        gone = new();
+        gone.table_id = t;
+        gone.gen = sb.requested_gen[t] + 1;
+        gone.valid = 0;
+        pending_version[t] = gone;
+        mask[t] = 1;
+      end
+      commit(mask);
+      repeat (200) @(posedge sys.clk);
+      drain_events();
+      drv.read(RegEventCount, data);
+      ion_log::check(data == 0, $sformatf("EVENT_COUNT 0x%08h after every event was popped", data));
+      drv.read(RegStatus, data);
+      ion_log::check(data == 32'h4, $sformatf("STATUS 0x%08h at the end", data));
+      drv.read(RegError, data);
+      ion_log::check(data == 0, $sformatf("ERROR 0x%08h at the end", data));
+      ion_log::check(axi.row_reads_out == 0, $sformatf("%0d row reads still in memory at the end",
+                                                      axi.row_reads_out));
+      sb.final_checks(1);
+      events = 0;
+      foreach (sb.event_seen[t]) events += sb.event_seen[t].size();
+      $display("[%0d] %0d retire events popped, every version retired", sys.cycle, events);
+    endtask
+
+    // Full random traffic on eight rings with commits, ring changes and errors
+    task test_traffic();
+      longint unsigned start;
+      longint unsigned commit_cycles;
+      logic [63:0] mask;
+      ion_version first;
+      string summary;
+      if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 60000;
+      expect_halts = 1;
+      expect_error_causes = 1;
+      ops_rng = new(seed * 13 + 7);
+      irq_enable = rng.next() & 32'h03FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+
+      // Rings of random size and weight
+      for (int r = 0; r < 8; r++) begin
+        setup_ring(r, rng.range(1, 6), rng.range(0, 15));
+        ring_area[r] = ring_size[r];
+      end
+
+      // Tables of random shape
+      mask = 0;
+      for (int i = 0; i < 6; i++) begin
+        ion_table_stim ts;
+        int t;
+        t = (i * 11 + 3) % 64;
+        ts = new();
+        ts.srandom(rng.next());
+        if (!ts.randomize()) ion_log::fail("table randomize failed");
+        table_dim[t] = ts.dim_beats * 16;
+        table_stride[t] = (ts.dim_beats + ts.extra_beats) * 32;
+        traffic_tables.push_back(t);
+        stage(traffic_version(t));
+        mask[t] = 1;
+      end
+      commit(mask);
+      start_service();
+
+      // One job with an empty bag and a bag of the largest size, on the narrowest table
+      first = null;
+      foreach (traffic_tables[i]) begin
+        ion_version v;
+        v = sb.active_version(traffic_tables[i]);
+        if (first == null || v.dim < first.dim) first = v;
+      end
+      traffic_job(0, first.table_id, 1);
+      doorbell(0);
+
+      // Run posting, commits and ring changes together
+      start = sys.cycle;
+      commits_posted = 0;
+      commits_applied = 0;
+      traffic_stop = 0;
+      fork
+        traffic_poster(6);
+        traffic_commits();
+        traffic_ops(0);
+        traffic_ops(1);
+      join_none
+      while (sys.cycle - start < traffic_cycles) begin
+        repeat (1000) @(posedge sys.clk);
+        if (sys.cycle - sb.last_progress > progress_limit) begin
+          report_stall();
+          $fatal(1, "no progress for %0d cycles", progress_limit);
+        end
+      end
+      commit_cycles = sys.cycle - start;
+      traffic_finish();
+
+      // Report what the run covered
+      $display("traffic: %0d cycles of traffic, %0d commits posted and %0d applied (one every %0d cycles), %0d empty, %0d table removals, generation rule held %0d table commits back",
+               commit_cycles, commits_posted, commits_applied,
+               commits_posted == 0 ? 0 : commit_cycles / commits_posted, empty_commits,
+               tables_removed, gen_rule_holds);
+      summary = "";
+      foreach (op_count[k]) summary = {summary, $sformatf(" %s %0d,", k, op_count[k])};
+      $display("traffic: ring changes:%s", summary);
+      summary = "";
+      foreach (err_count[k]) summary = {summary, $sformatf(" %s %0d,", k, err_count[k])};
+      $display("traffic: errors injected:%s", summary);
+      $display("traffic: %0d completion records read back by the host, bags of %0d to %0d rows, %0d jobs whose outcome fits more than one version",
+               records_checked, bag_rows_min, bag_rows_max_seen, sb.ambiguous_jobs);
+      summary = "";
+      for (int b = 0; b < 10; b++) summary = {summary, $sformatf(" %0d", status_count[b])};
+      $display("traffic: records with status bits 0 to 9 set:%s", summary);
+      ion_log::check(commits_posted > 0 && commit_cycles / commits_posted <= 2000, $sformatf(
+                     "%0d commits in %0d cycles, fewer than one every 2,000", commits_posted,
+                     commit_cycles));
+      ion_log::check(commits_applied == commits_posted, $sformatf("%0d commits posted, %0d applied",
+                                                                  commits_posted, commits_applied));
+      ion_log::check(bag_rows_max_seen == MaxBag && bag_rows_min == 0, $sformatf(
+                     "bags of %0d to %0d rows, expected 0 to %0d", bag_rows_min, bag_rows_max_seen,
+                     MaxBag));
+      foreach (err_count[k]) ion_log::check(err_count[k] > 0, {"no error injected of kind ", k});
+      ion_log::check(err_count.size() == 7, $sformatf("errors of %0d kinds injected, expected 7",
+                                                      err_count.size()));
+      ion_log::check(status_count[StIndexRange] > 0 && status_count[StRowReadErr] > 0 &&
+                     status_count[StMetaReadErr] > 0 && status_count[StDescReadErr] > 0,
+                     "no record reported an index, row read, metadata read or descriptor error");
+      for (int r = 0; r < 8; r++) begin
+        ion_log::check(halt_status[r][3] == desc_err_ring[r] && halt_status[r][4] == cpl_err_ring[r],
+                       $sformatf("ring %0d halt status 0x%02h, descriptor errors %0d, completion errors %0d",
+                                 r, halt_status[r], desc_err_ring[r], cpl_err_ring[r]));
+      end
+    endtask
+
+    // Read-channel monitor; each row beat is matched to its read by ID
+    task read_monitor();
+      forever begin
+        @(posedge sys.clk);
+        if (!sys.rst_n) begin
+          foreach (mon_addr[id]) begin
+            mon_addr[id].delete();
+            mon_len[id].delete();
+            mon_sent[id] = 0;
+          end
+          continue;
+        end
+        if (mem_vif.req.ar_valid && mem_vif.rsp.ar_ready && mem_vif.req.ar.id < NumRowIds) begin
+          mon_addr[mem_vif.req.ar.id].push_back(mem_vif.req.ar.addr);
+          mon_len[mem_vif.req.ar.id].push_back(mem_vif.req.ar.len);
+        end
+        if (mem_vif.rsp.r_valid && mem_vif.req.r_ready && mem_vif.rsp.r.id < NumRowIds) begin
+          int unsigned id;
+          addr_t a;
+          id = mem_vif.rsp.r.id;
+          if (mon_addr[id].size() == 0) begin
+            ion_log::fail($sformatf("row beat on ID %0d with no read outstanding", id));
+            continue;
+          end
+          a = mon_addr[id][0] + 32 * mon_sent[id];
+          if (mon_sent[id] == mon_len[id][0]) begin
+            void'(mon_addr[id].pop_front());
+            void'(mon_len[id].pop_front());
+            mon_sent[id] = 0;
+          end else begin
+            mon_sent[id]++;
+          end
+          if (mon_on) begin
+            mon_all.push_back(sys.cycle);
+            if (a < mon_skip_lo || a >= mon_skip_hi) mon_other.push_back(sys.cycle);
+          end
+        end
+      end
+    endtask
+
+    // Pause, drain, rebase and resize ring 7 over and over
+    task ring7_cycle();
+      int unsigned size_log2;
+      traffic_threads++;
+      size_log2 = 3;
+      while (!traffic_stop) begin
+        repeat (ops_rng.range(300, 1200)) @(posedge sys.clk);
+        if (traffic_stop) break;
+        traffic_pause(7, ops_rng.range(300, 1500));
+        op_done_cycles.push_back(sys.cycle);
+        if (traffic_stop) break;
+        traffic_drain(7);
+        op_done_cycles.push_back(sys.cycle);
+        size_log2 = size_log2 == 3 ? 2 : 3;
+        traffic_rebase(7, size_log2 == 3, size_log2);
+        op_done_cycles.push_back(sys.cycle);
+      end
+      traffic_threads--;
+    endtask
+
+    // One pass of the utilization load on rings 0 to 6, with ring 7 changed or left alone
+    task traffic_util_pass(bit change_ring7, output real util_other, output real util_all,
+                           output string window);
+      ion_version tabs[$];
+      ion_version v7;
+      ion_job_desc main_jobs[$];
+      ion_job_desc pool[$];
+      logic [63:0] mask;
+      int unsigned jobs;
+      int unsigned lo;
+      int unsigned hi;
+      int unsigned all_beats;
+      int unsigned ops_inside;
+      longint unsigned c_lo;
+      longint unsigned c_hi;
+      if (!$value$plusargs("util_jobs=%d", jobs)) jobs = 21;
+      foreach (records_read[r]) begin
+        records_read[r] = 0;
+        desc_err_at[r].delete();
+        cpl_err_at[r].delete();
+      end
+      rng = new(seed);
+      ops_rng = new(seed * 13 + 7);
+      next_free = 48'h0D00_0000_0000;
+      mem.clear();
+      mem.gen_lo.delete();
+      mem.gen_hi.delete();
+      mem.gen_seed.delete();
+      mem.gen_exp_lo.delete();
+      mem.gen_exp_hi.delete();
+      axi.reseed(seed * 100 + 1);
+      axi.lat_min = 150;
+      axi.lat_max = 300;
+      axi.ar_stall_pct = 0;
+      axi.r_gap_pct = 0;
+      axi.aw_stall_pct = 0;
+      axi.w_stall_pct = 0;
+      axi.interleave_pct = 0;
+      irq_enable = 32'h0100_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      for (int r = 0; r < 7; r++) setup_ring(r, 6, 4);
+      setup_ring(7, 3, 2);
+      ring_area[7] = ring_size[7];
+      mask = 0;
+      for (int t = 0; t < 4; t++) begin
+        ion_version v;
+        v = make_version(t, 128, 50000, 256);
+        stage(v);
+        mask[t] = 1;
+        tabs.push_back(v);
+      end
+      v7 = make_version(8, 64, 3000, 128);
+      stage(v7);
+      mask[8] = 1;
+      commit(mask);
+      mon_skip_lo = v7.base;
+      mon_skip_hi = v7.base + addr_t'(v7.rows) * v7.stride;
+
+      // Make every job before the run, so that both passes get the same stimulus
+      for (int n = 0; n < jobs; n++) begin
+        ion_job_stim js;
+        ion_version v;
+        v = tabs[n % 4];
+        js = new_job_stim(v.rows);
+        js.srandom(rng.next());
+        js.empty_bag_pct = 0;
+        js.big_bag_pct = 0;
+        js.min_bag = 20;
+        js.max_bag = 200;
+        if (n % 3 == 0) begin
+          js.mode = 0;
+          js.fmt = 0;
+          js.num_bags = 1;
+          js.fixed_bag = 20;
+          js.post_randomize();
+        end else begin
+          js.max_bags = 6;
+          if (!js.randomize()) ion_log::fail("job randomize failed");
+        end
+        main_jobs.push_back(place_job(js, v.table_id, v.dim));
+      end
+      for (int n = 0; n < 2; n++) begin
+        ion_job_stim js;
+        js = new_job_stim(v7.rows);
+        js.srandom(rng.next());
+        js.big_bag_pct = 0;
+        js.min_bag = 5;
+        js.max_bag = 30;
+        js.max_bags = 2;
+        if (!js.randomize()) ion_log::fail("job randomize failed");
+        pool.push_back(place_job(js, 8, 64));
+      end
+
+      start_service();
+      mon_all.delete();
+      mon_other.delete();
+      op_done_cycles.delete();
+      mon_on = 1;
+      traffic_stop = 0;
+
+      // Ring 7 runs two small jobs first, then is left alone or changed over and over
+      foreach (pool[n]) post(7, pool[n], n == pool.size() - 1);
+      if (change_ring7) begin
+        fork
+          ring7_cycle();
+        join_none
+      end
+      for (int n = 0; n < jobs; n++) begin
+        post(n % 7, main_jobs[n], 0);
+        if (n % 7 == 6) for (int r = 0; r < 7; r++) doorbell(r);
+      end
+      for (int r = 0; r < 7; r++) doorbell(r);
+
+      // Wait for rings 0 to 6, then stop ring 7's threads
+      sb.last_progress = sys.cycle;
+      for (int r = 0; r < 7; r++) begin
+        while (sb.next_cpl[r] != prod[r]) begin
+          repeat (100) @(posedge sys.clk);
+          if (sys.cycle - sb.last_progress > progress_limit) begin
+            report_stall();
+            $fatal(1, "ring %0d: no progress for %0d cycles", r, progress_limit);
+          end
+        end
+      end
+      traffic_stop = 1;
+      while (traffic_threads != 0) @(posedge sys.clk);
+      mon_on = 0;
+      if (rung[7] != prod[7]) doorbell(7);
+      wait_done();
+      sb.final_checks(1);
+
+      // Middle 80% of the row beats of rings 0 to 6, as top-util takes them
+      if (mon_other.size() < 100) $fatal(1, "only %0d row beats of rings 0 to 6", mon_other.size());
+      lo = mon_other.size() / 10;
+      hi = mon_other.size() * 9 / 10;
+      c_lo = mon_other[lo];
+      c_hi = mon_other[hi];
+      all_beats = 0;
+      foreach (mon_all[i]) if (mon_all[i] >= c_lo && mon_all[i] < c_hi) all_beats++;
+      ops_inside = 0;
+      foreach (op_done_cycles[i]) if (op_done_cycles[i] >= c_lo && op_done_cycles[i] < c_hi) ops_inside++;
+      util_other = real'(hi - lo) / real'(c_hi - c_lo);
+      util_all = real'(all_beats) / real'(c_hi - c_lo);
+      window = $sformatf("beats %0d to %0d of %0d of rings 0 to 6, cycles %0d to %0d", lo, hi,
+                         mon_other.size(), c_lo, c_hi);
+      $display("[%0d] rings 0 to 6: %0d row beats in %0d read-channel cycles = %.2f%%, all rows %.2f%% (window: %s), ring 7 changes finished in the window %0d",
+               sys.cycle, hi - lo, c_hi - c_lo, util_other * 100.0, util_all * 100.0, window,
+               ops_inside);
+      if (change_ring7) begin
+        ion_log::check(ops_inside >= 6, $sformatf("only %0d ring 7 changes finished in the window",
+                                                  ops_inside));
+      end
+    endtask
+
+    // Row-data share of the other rings with and without ring 7 changed over and over
+    task test_traffic_util();
+      real plain_other;
+      real plain_all;
+      real changed_other;
+      real changed_all;
+      string plain_window;
+      string changed_window;
+      fork
+        read_monitor();
+      join_none
+      traffic_util_pass(0, plain_other, plain_all, plain_window);
+      reset_dut(10, 0);
+      traffic_util_pass(1, changed_other, changed_all, changed_window);
+      $display("traffic-util: rings 0 to 6 row data share %.2f%% with ring 7 left alone (%s), %.2f%% with ring 7 paused, drained, rebased and resized over and over (%s), a difference of %.2f points",
+               plain_other * 100.0, plain_window, changed_other * 100.0, changed_window,
+               (plain_other - changed_other) * 100.0);
+      $display("traffic-util: all row data %.2f%% and %.2f%%; ring 7 changes: pause %0d, drain %0d, rebase %0d, resize %0d",
+               plain_all * 100.0, changed_all * 100.0, op_count.exists("pause") ? op_count["pause"] : 0,
+               op_count.exists("drain") ? op_count["drain"] : 0,
+               op_count.exists("rebase") ? op_count["rebase"] : 0,
+               op_count.exists("resize") ? op_count["resize"] : 0);
+      ion_log::check(plain_other - changed_other <= 0.02 && changed_other - plain_other <= 0.02,
+                     $sformatf("ring 7 changes moved the other rings' row data share by %.2f points, more than 2",
+                               (plain_other - changed_other) * 100.0));
+    endtask
