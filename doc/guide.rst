@@ -69,6 +69,26 @@ work has completed, or abort it to cut its work short. Other rings keep
 running at full rate. Change a ring's base or size only while it is disabled
 and idle. Its indices then restart at zero.
 
+Rules that software keeps
+-------------------------
+
+The engine does not check two rules, so your driver must keep them.
+
+A ring entry shares its descriptor slot and its completion slot with the entry
+one ring size later. Count the completion records that you have read on each
+ring, reading them up to ``RING_CPL_IDX``, and post a descriptor only while the
+producer index leads that count by less than the ring size. Start the count
+again at zero when you rebase or resize the ring.
+
+A commit gives each table in its mask the next generation, modulo 2^16. Keep,
+for each table, the generations of its old versions whose retire events you
+have not popped, and leave a table out of a commit whose new generation is
+among them until you have popped that event. Only a table committed 65,536
+times while an old version is still held or unpopped can meet this case.
+
+:doc:`interface` gives both rules in full, under posting jobs and under
+versions and commit.
+
 Errors
 ------
 

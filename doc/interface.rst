@@ -502,10 +502,21 @@ index, and it writes the completion record of entry ``j`` before it advances
 ``RING_CPL_IDX`` past ``j``.
 
 The producer index must never lead the completion records that you have read by
-more than the ring size. Entry ``j``'s completion record shares a slot with
-entry ``j + 2^SIZE``, and the consumer index alone does not free a slot: post
-entry ``j + 2^SIZE`` only after you have read entry ``j``'s record. The engine
-does not check this rule.
+more than the ring size. Entry ``j`` shares its descriptor slot and its
+completion slot with entry ``j + 2^SIZE``, and the consumer index alone does
+not free a slot: post entry ``j + 2^SIZE`` only after you have read entry
+``j``'s record. The engine does not check this rule. If you break it, a
+record that you have not read can be overwritten, and a descriptor can be
+overwritten before the engine has fetched it.
+
+To keep the rule, count the records that you have read on each ring. Read
+``RING_CPL_IDX``, read the records from your count up to it, and post only
+while the producer index minus your count is less than ``2^SIZE``. Every entry
+that the engine fetches gets a record, including one that fails at admission or
+is aborted. The count wraps at 2^16 like the ring indices, and it restarts at
+zero with them after a rebase or resize. After a completion write error the
+index still advances past the entry, but the record may not be in memory, and
+``RING_STATUS[4]`` is set.
 
 Fetch and admission
 ~~~~~~~~~~~~~~~~~~~
@@ -744,9 +755,21 @@ event before you reuse the memory.
 
 Generations count modulo 2^16, and you must not commit a table when its new
 generation would equal that of one of its versions whose retire event you have
-not yet popped. Otherwise two events name the same version. The engine does
-not check this rule, which only limits a table committed 65,536 times while
-one of its versions is still held or unpopped.
+not yet popped. Otherwise two events name the same version, and you cannot tell
+which region is free. The engine does not check this rule, which only limits a
+table committed 65,536 times while one of its versions is still held or
+unpopped.
+
+To keep the rule, note for each table the generations of its replaced versions
+whose events you have not popped, whether a commit replaced them with a new
+descriptor or removed the table. A commit gives every table in its mask the
+active generation plus one, modulo 2^16, whether it stages a new descriptor or
+removes the table. Before you put a table in a commit's mask, check that
+generation against the noted ones. If it is among them, pop events until that
+version's event has come, or leave the table out of this commit. A version that
+a job still holds raises its event only after the job's last row read returns,
+so the rule matters for a table that is committed very often while a long job
+holds one of its old versions.
 
 Rings
 -----
