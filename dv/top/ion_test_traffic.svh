@@ -8,6 +8,7 @@
     int unsigned table_stride[64];
     int unsigned table_rows[64];
     int unsigned traffic_posted;
+    int unsigned ring_jobs[8];
     bit weight_err_due;
     int unsigned records_read[8];
     int unsigned ring_area[8];
@@ -18,6 +19,9 @@
     bit refused_busy;
     addr_t desc_err_at[8][int unsigned];
     addr_t cpl_err_at[8][int unsigned];
+    int row_err_table[$];
+    int row_err_gen[$];
+    addr_t row_err_addr[$];
 
     // Traffic counts
     int unsigned op_count[string];
@@ -68,10 +72,26 @@
           a = v.base + addr_t'(rng.range(0, rows - 1)) * addr_t'(v.stride) +
               32 * rng.range(0, v.dim / 16 - 1);
           errs.add(KindRow, a, a + 32, rng.percent(50) ? RespSlvErr : RespDecErr);
+          row_err_table.push_back(table_id);
+          row_err_gen.push_back(v.gen);
+          row_err_addr.push_back(a);
           count_err("row");
         end
       end
       return v;
+    endfunction
+
+    // Drop the row errors of popped versions, which keep long runs fast
+    function void drop_retired_errors();
+      for (int i = row_err_addr.size() - 1; i >= 0; i--) begin
+        if (sb.event_seen.exists(row_err_table[i]) &&
+            sb.event_seen[row_err_table[i]].exists(row_err_gen[i])) begin
+          errs.remove(KindRow, row_err_addr[i]);
+          row_err_table.delete(i);
+          row_err_gen.delete(i);
+          row_err_addr.delete(i);
+        end
+      end
     endfunction
 
     // A host must not reuse a generation whose retire event it has not popped
@@ -218,6 +238,7 @@
       candidates(table_id, cands);
       void'(sb.add_job(r, prod[r], errs, cands, 0));
       prod[r]++;
+      ring_jobs[r]++;
     endfunction
 
     // Keep every open ring supplied with jobs
@@ -256,6 +277,7 @@
         logic [63:0] mask;
         repeat (rng.range(100, 2000)) @(posedge sys.clk);
         if (traffic_stop) break;
+        drop_retired_errors();
         mask = 0;
         if (rng.percent(5)) begin
           empty_commits++;
@@ -559,6 +581,7 @@
     task test_traffic();
       longint unsigned start;
       longint unsigned commit_cycles;
+      int unsigned row_beats;
       logic [63:0] mask;
       ion_version first;
       string summary;
@@ -622,6 +645,10 @@
         end
       end
       commit_cycles = sys.cycle - start;
+      row_beats = 0;
+      foreach (axi.row_beat_cycles[i]) begin
+        if (axi.row_beat_cycles[i] >= start && axi.row_beat_cycles[i] < sys.cycle) row_beats++;
+      end
       traffic_finish();
 
       // Report what the run covered
@@ -629,6 +656,10 @@
                commit_cycles, commits_posted, commits_applied,
                commits_posted == 0 ? 0 : commit_cycles / commits_posted, empty_commits,
                tables_removed, gen_rule_holds);
+      summary = "";
+      foreach (ring_jobs[r]) summary = {summary, $sformatf(" %0d", ring_jobs[r])};
+      $display("traffic: jobs posted on rings 0 to 7:%s, row data in %.1f%% of read-channel cycles while posting",
+               summary, 100.0 * row_beats / commit_cycles);
       summary = "";
       foreach (op_count[k]) summary = {summary, $sformatf(" %s %0d,", k, op_count[k])};
       $display("traffic: ring changes:%s", summary);

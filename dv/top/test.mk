@@ -93,12 +93,14 @@ top-reset-ready:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,71,$(TOP_OUT)/reset-ready,+test=reset_ready +seed=71 +first_cycle_ready +out=$(TOP_OUT)/reset-ready,ion_top)
 
 # Full random traffic on eight rings with commits, ring changes and errors at random times.
-# For a longer run, add +traffic_cycles=N and a +max_cycles=N above it to the same arguments.
+# For a longer run, pass TRAFFIC_ARGS="+traffic_cycles=N +max_cycles=M" with M well above N.
+TRAFFIC_ARGS ?=
+
 top-traffic-1:
-	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,73,$(TOP_OUT)/traffic-1,+test=traffic +seed=73 +out=$(TOP_OUT)/traffic-1,ion_top)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,73,$(TOP_OUT)/traffic-1,+test=traffic +seed=73 +out=$(TOP_OUT)/traffic-1 $(TRAFFIC_ARGS),ion_top)
 
 top-traffic-2:
-	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,79,$(TOP_OUT)/traffic-2,+test=traffic +seed=79 +out=$(TOP_OUT)/traffic-2,ion_top)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,79,$(TOP_OUT)/traffic-2,+test=traffic +seed=79 +out=$(TOP_OUT)/traffic-2 $(TRAFFIC_ARGS),ion_top)
 
 # Row data share of rings 0 to 6 with ring 7 left alone, then paused, drained, rebased and resized
 top-traffic-util:
