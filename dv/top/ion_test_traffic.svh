@@ -81,7 +81,7 @@
       return v;
     endfunction
 
-    // Drop the row errors of popped versions, which keep long runs fast
+    // Drop the row errors of popped versions, so that long runs stay fast
     function void drop_retired_errors();
       for (int i = row_err_addr.size() - 1; i >= 0; i--) begin
         if (sb.event_seen.exists(row_err_table[i]) &&
@@ -134,7 +134,7 @@
             for (int b = 0; b < 10; b++) if (rec.record[0][b]) status_count[b]++;
           end
 
-          // The slot is free again, so its injected errors go
+          // Remove the injected errors of the slot, which is free again
           if (desc_err_at[r].exists(j)) begin
             errs.remove(KindDesc, desc_err_at[r][j]);
             desc_err_at[r].delete(j);
@@ -260,7 +260,13 @@
         posting_ring = r;
         traffic_job(r, traffic_tables[rng.range(0, traffic_tables.size() - 1)], 0);
         if (rng.percent(70)) doorbell(r);
-        if (rng.percent(20)) for (int q = 0; q < 8; q++) if (ring_used[q] && !ring_closed[q]) doorbell(q);
+        if (rng.percent(20)) begin
+          for (int q = 0; q < 8; q++) begin
+            if (!ring_used[q] || ring_closed[q]) continue;
+            posting_ring = q;
+            doorbell(q);
+          end
+        end
         posting_ring = -1;
         if (sb.jobs.size() % 50 == 0) begin
           $display("[%0d] posted %0d jobs, %0d completed, %0d commits", sys.cycle, sb.jobs.size(),
@@ -470,22 +476,22 @@
     endtask
 
     // Change random rings at random times, never more than one ring per thread
-    task traffic_ops(int thread_id);
+    task traffic_ops();
       traffic_threads++;
       while (!traffic_stop) begin
         int r;
         int unsigned pick;
-        repeat (ops_rng.range(300, 3000)) @(posedge sys.clk);
+        repeat (ops_rng.range(200, 1500)) @(posedge sys.clk);
         if (traffic_stop) break;
         do r = ops_rng.range(0, 7); while (ring_op_busy[r]);
         ring_op_busy[r] = 1;
         pick = ops_rng.range(0, 99);
         $display("[%0d] ring change %0d on ring %0d", sys.cycle, pick, r);
-        if (pick < 25) traffic_pause(r, ops_rng.range(200, 4000));
-        else if (pick < 45) traffic_drain(r);
-        else if (pick < 58) traffic_abort(r);
-        else if (pick < 68) traffic_rebase(r, 1, $clog2(ring_size[r]));
-        else if (pick < 78) traffic_rebase(r, 0, ops_rng.range(1, 6));
+        if (pick < 22) traffic_pause(r, ops_rng.range(200, 4000));
+        else if (pick < 37) traffic_drain(r);
+        else if (pick < 55) traffic_abort(r);
+        else if (pick < 65) traffic_rebase(r, 1, $clog2(ring_size[r]));
+        else if (pick < 75) traffic_rebase(r, 0, ops_rng.range(1, 6));
         else if (pick < 93 || refused_busy) begin
           int unsigned w;
           w = ops_rng.range(0, 15);
@@ -594,7 +600,7 @@
 
       // Rings of random size and weight
       for (int r = 0; r < 8; r++) begin
-        setup_ring(r, rng.range(1, 6), rng.range(0, 15));
+        setup_ring(r, rng.range(2, 6), rng.range(0, 15));
         ring_area[r] = ring_size[r];
       end
 
@@ -632,10 +638,11 @@
       commits_applied = 0;
       traffic_stop = 0;
       fork
-        traffic_poster(6);
+        traffic_poster(8);
         traffic_commits();
-        traffic_ops(0);
-        traffic_ops(1);
+        traffic_ops();
+        traffic_ops();
+        traffic_ops();
       join_none
       while (sys.cycle - start < traffic_cycles) begin
         repeat (1000) @(posedge sys.clk);
