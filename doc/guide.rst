@@ -86,8 +86,8 @@ have not popped, and leave a table out of a commit whose new generation is
 among them until you have popped that event. Only a table committed 65,536
 times while an old version is still held or unpopped can meet this case.
 
-:doc:`interface` gives both rules in full, under posting jobs and under
-versions and commit.
+:doc:`interface` gives both rules in full, in its sections Posting jobs and
+Versions and commit.
 
 Errors
 ------
