@@ -638,7 +638,7 @@
       commits_applied = 0;
       traffic_stop = 0;
       fork
-        traffic_poster(8);
+        traffic_poster(3);
         traffic_commits();
         traffic_ops();
         traffic_ops();
