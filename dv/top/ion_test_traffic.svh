@@ -591,7 +591,7 @@
       logic [63:0] mask;
       ion_version first;
       string summary;
-      if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 60000;
+      if (!$value$plusargs("traffic_cycles=%d", traffic_cycles)) traffic_cycles = 100000;
       expect_halts = 1;
       expect_error_causes = 1;
       ops_rng = new(seed * 13 + 7);
@@ -678,6 +678,15 @@
       summary = "";
       for (int b = 0; b < 10; b++) summary = {summary, $sformatf(" %0d", status_count[b])};
       $display("traffic: records with status bits 0 to 9 set:%s", summary);
+      summary = "";
+      foreach (sb.jobs[k]) begin
+        if (sb.jobs[k].also.size() != 0) begin
+          summary = {summary, $sformatf(" %03h/%0d", sb.jobs[k].record[0],
+                                        sb.jobs[k].out_beats.size())};
+        end
+      end
+      $display("traffic: status and output beats of the jobs that fit more than one version:%s",
+               summary);
       ion_log::check(commits_posted > 0 && commit_cycles / commits_posted <= 2000, $sformatf(
                      "%0d commits in %0d cycles, fewer than one every 2,000", commits_posted,
                      commit_cycles));
