@@ -486,7 +486,9 @@
         do r = ops_rng.range(0, 7); while (ring_op_busy[r]);
         ring_op_busy[r] = 1;
         pick = ops_rng.range(0, 99);
-        $display("[%0d] ring change %0d on ring %0d", sys.cycle, pick, r);
+        $display("[%0d] ring %0d: %s", sys.cycle, r, pick < 22 ? "pause" : pick < 37 ? "drain" :
+                 pick < 55 ? "abort" : pick < 65 ? "rebase" : pick < 75 ? "resize" :
+                 pick < 93 || refused_busy ? "reweight" : "refused rebase");
         if (pick < 22) traffic_pause(r, ops_rng.range(200, 4000));
         else if (pick < 37) traffic_drain(r);
         else if (pick < 55) traffic_abort(r);
