@@ -1954,6 +1954,7 @@ package ion_env_pkg;
         "reset_ready": test_reset_ready();
         "traffic": test_traffic();
         "traffic_util": test_traffic_util();
+        "long_bag_meta_err": test_long_bag_meta_err();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

@@ -950,3 +950,57 @@
                      $sformatf("ring 7 changes moved the other rings' row data share by %.2f points, more than 2",
                                (plain_other - changed_other) * 100.0));
     endtask
+
+    // Index read errors inside bags of more than 4,096 rows, with a clean long bag beside them
+    task test_long_bag_meta_err();
+      ion_version v;
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      addr_t a;
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 3, 1);
+      v = make_version(44, 64, 3000, 128);
+      stage(v);
+      mask = 0;
+      mask[44] = 1;
+      commit(mask);
+      start_service();
+
+      // Post one bag of 4,100 rows with an index error at entry 2,000
+      js = fixed_job_stim(v.rows, 0, 0, 1, MaxBag + 4);
+      d = place_job(js, 44, 64);
+      a = d.index_addr + 4 * 2000;
+      errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32, RespSlvErr);
+      post(0, d);
+
+      // Post the same shape with no error
+      js = fixed_job_stim(v.rows, 0, 0, 1, MaxBag + 4);
+      d = place_job(js, 44, 64);
+      post(0, d);
+
+      // Post short bags around a long bag whose index beat fails
+      js = fixed_job_stim(v.rows, 1, 0, 3, 10);
+      js.bag_rows[1] = MaxBag + 4;
+      js.num_indices = 20 + MaxBag + 4;
+      js.offsets[2] = js.offsets[1] + MaxBag + 4;
+      js.offsets[3] = js.offsets[2] + 10;
+      js.indices = new[js.num_indices];
+      js.weights = new[js.num_indices];
+      foreach (js.indices[i]) begin
+        js.indices[i] = rng.range(0, v.rows - 1);
+        js.weights[i] = 16'h3F80;
+      end
+      d = place_job(js, 44, 64);
+      a = d.index_addr + 4 * 1000;
+      errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32, RespDecErr);
+      post(0, d);
+      wait_done();
+      sb.final_checks(1);
+      for (int j = 0; j < 3; j++) begin
+        $display("ring 0 index %0d: status 0x%03h first_bad_bag 0x%08h, %0d output beats",
+                 j, sb.by_ring[0][j].record[0], sb.by_ring[0][j].record[1],
+                 sb.by_ring[0][j].out_beats.size());
+      end
+    endtask

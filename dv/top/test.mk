@@ -106,6 +106,14 @@ top-traffic-2:
 top-traffic-util:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util)
 
+# Known failures, kept out of TESTS: an index read error inside a bag of more than 4,096 rows
+# fails the job with meta_read_err, where the model skips that bag's indices and poisons it
+top-traffic-139:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,139,$(TOP_OUT)/traffic-139,+test=traffic +seed=139 +out=$(TOP_OUT)/traffic-139 $(TRAFFIC_ARGS),ion_top)
+
+top-long-bag-meta-err:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/long-bag-meta-err,+test=long_bag_meta_err +seed=89 +out=$(TOP_OUT)/long-bag-meta-err)
+
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
 TESTS += top-verilator-smoke
