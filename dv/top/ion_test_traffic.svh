@@ -149,9 +149,10 @@
     endfunction
 
     // Error on the metadata beat that holds an address
-    function void meta_error(addr_t a);
+    function void meta_error(addr_t a, int r, string what);
       errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32,
                rng.percent(50) ? RespSlvErr : RespDecErr);
+      $display("[%0d] ring %0d index %0d: %s read error at 0x%012h", sys.cycle, r, prod[r], what, a);
     endfunction
 
     // Build one random job for ring r, with errors at a low rate
@@ -193,21 +194,28 @@
       end
       d = place_job(js, table_id, table_dim[table_id]);
       if (!big && rng.percent(2)) d.mode = 3;
+      if (js.long_bag_pct != 0) begin
+        string rows;
+        rows = "";
+        foreach (js.bag_rows[b]) rows = {rows, $sformatf(" %0d", js.bag_rows[b])};
+        $display("[%0d] ring %0d index %0d: bags of%s rows, index array at 0x%012h", sys.cycle, r,
+                 prod[r], rows, d.index_addr);
+      end
 
       // Inject one error kind in every 16 jobs, in turn
       due = big ? -1 : int'(traffic_posted % 16);
       if (!big) traffic_posted++;
       if (due == 3) begin
-        meta_error(d.offsets_addr + 4 * rng.range(0, js.num_bags));
+        meta_error(d.offsets_addr + 4 * rng.range(0, js.num_bags), r, "offsets");
         count_err("offsets");
       end
       if (due == 5 && js.num_indices > 0) begin
-        meta_error(d.index_addr + 4 * rng.range(0, js.num_indices - 1));
+        meta_error(d.index_addr + 4 * rng.range(0, js.num_indices - 1), r, "index");
         count_err("index");
       end
       if (due == 7) weight_err_due = 1;
       if (weight_err_due && !big && d.mode == 1 && js.num_indices > 0) begin
-        meta_error(d.weight_addr + 2 * rng.range(0, js.num_indices - 1));
+        meta_error(d.weight_addr + 2 * rng.range(0, js.num_indices - 1), r, "weight");
         count_err("weight");
         weight_err_due = 0;
       end
@@ -1003,4 +1011,51 @@
                  j, sb.by_ring[0][j].record[0], sb.by_ring[0][j].record[1],
                  sb.by_ring[0][j].out_beats.size());
       end
+    endtask
+
+    // Short bags right after bags of more than 4,096 rows, with no error
+    task test_long_bag_follow();
+      ion_version v;
+      logic [63:0] mask;
+      int unsigned shapes[4][$];
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 3, 1);
+      v = make_version(45, 64, 3000, 128);
+      stage(v);
+      mask = 0;
+      mask[45] = 1;
+      commit(mask);
+      start_service();
+      shapes[0] = '{4125, 10, 4113, 4130, 23, 4101};
+      shapes[1] = '{MaxBag + 4, 10};
+      shapes[2] = '{10, MaxBag + 1, 7, 3};
+      shapes[3] = '{MaxBag + 40, 30, MaxBag + 1, 1};
+      foreach (shapes[n]) begin
+        ion_job_stim js;
+        ion_job_desc d;
+        int unsigned total;
+        string rows;
+        js = fixed_job_stim(v.rows, n == 2 ? 1 : 0, n % 2, shapes[n].size(), 1);
+        total = 0;
+        rows = "";
+        for (int b = 0; b < shapes[n].size(); b++) begin
+          js.bag_rows[b] = shapes[n][b];
+          js.offsets[b+1] = js.offsets[b] + shapes[n][b];
+          total += shapes[n][b];
+          rows = {rows, $sformatf(" %0d", shapes[n][b])};
+        end
+        js.num_indices = total;
+        js.indices = new[total];
+        js.weights = new[total];
+        foreach (js.indices[i]) begin
+          js.indices[i] = rng.range(0, v.rows - 1);
+          js.weights[i] = {rng.range(0, 1) == 1, 8'(rng.range(118, 132)), 7'(rng.next())};
+        end
+        d = place_job(js, 45, 64);
+        $display("ring 0 index %0d: bags of%s rows, index array at 0x%012h", n, rows, d.index_addr);
+        post(0, d);
+      end
+      wait_done();
+      sb.final_checks(1);
     endtask

@@ -9,7 +9,7 @@ TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
 TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
 TESTS += top-reset-ready
-TESTS += top-traffic-1 top-traffic-2 top-traffic-util
+TESTS += top-traffic-1 top-traffic-2 top-traffic-util top-long-bag-follow
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -105,6 +105,10 @@ top-traffic-2:
 # Row data share of rings 0 to 6 with ring 7 left alone, then paused, drained, rebased and resized
 top-traffic-util:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util)
+
+# Short bags after bags of more than 4,096 rows
+top-long-bag-follow:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,97,$(TOP_OUT)/long-bag-follow,+test=long_bag_follow +seed=97 +out=$(TOP_OUT)/long-bag-follow)
 
 # Known failures, kept out of TESTS: an index read error inside a bag of more than 4,096 rows
 # fails the job with meta_read_err, where the model skips that bag's indices and poisons it
