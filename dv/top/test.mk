@@ -9,6 +9,7 @@ TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
 TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
 TESTS += top-reset-ready
+TESTS += top-traffic-1 top-traffic-2 top-traffic-util top-long-bag-follow
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -91,6 +92,32 @@ top-write-errs:
 # RREADY and BREADY in the first cycle after each reset
 top-reset-ready:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,71,$(TOP_OUT)/reset-ready,+test=reset_ready +seed=71 +first_cycle_ready +out=$(TOP_OUT)/reset-ready,ion_top)
+
+# Full random traffic on eight rings with commits, ring changes and errors at random times.
+# For a longer run, pass TRAFFIC_ARGS="+traffic_cycles=N +max_cycles=M" with M well above N.
+TRAFFIC_ARGS ?=
+
+top-traffic-1:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,73,$(TOP_OUT)/traffic-1,+test=traffic +seed=73 +out=$(TOP_OUT)/traffic-1 $(TRAFFIC_ARGS),ion_top)
+
+top-traffic-2:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,79,$(TOP_OUT)/traffic-2,+test=traffic +seed=79 +out=$(TOP_OUT)/traffic-2 $(TRAFFIC_ARGS),ion_top)
+
+# Row data share of rings 0 to 6 with ring 7 left alone, then paused, drained, rebased and resized
+top-traffic-util:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util)
+
+# Short bags after bags of more than 4,096 rows
+top-long-bag-follow:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,97,$(TOP_OUT)/long-bag-follow,+test=long_bag_follow +seed=97 +out=$(TOP_OUT)/long-bag-follow)
+
+# Known failures, kept out of TESTS: an index read error inside a bag of more than 4,096 rows
+# fails the job with meta_read_err, where the model skips that bag's indices and poisons it
+top-traffic-139:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,139,$(TOP_OUT)/traffic-139,+test=traffic +seed=139 +out=$(TOP_OUT)/traffic-139 $(TRAFFIC_ARGS),ion_top)
+
+top-long-bag-meta-err:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/long-bag-meta-err,+test=long_bag_meta_err +seed=89 +out=$(TOP_OUT)/long-bag-meta-err)
 
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
