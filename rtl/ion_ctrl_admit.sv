@@ -307,6 +307,7 @@ module ion_ctrl_admit
   assign jobs_in_flight_o = in_flight_q;
 
   // Assertions
+`ifndef SYNTHESIS
   ion_ctrl_admit_cpl_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid_i |-> busy_q[cpl_job_i] && !(cpl_valid_q && cpl_job_q == cpl_job_i))
@@ -349,9 +350,51 @@ module ion_ctrl_admit
     32'(in_flight_q) <= Jobs && 32'(order_count) <= 32'(in_flight_q))
   else $error("ion_ctrl_admit: more jobs in flight than slots");
 
+  // Completions on each ring follow its descriptor order
+  ion_ctrl_admit_cpl_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid_q |-> jobs_q[cpl_job_q].seq == cpl_idx_q[cpl_ring])
+  else
+    $error(
+        "ion_ctrl_admit: ring %0d completes descriptor %0d, expected %0d",
+        cpl_ring,
+        jobs_q[cpl_job_q].seq,
+        cpl_idx_q[cpl_ring]
+    );
+
+  // Jobs taken, in order, for checks only
+  slot_t taken_order[$];
+  logic order_wrong_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_order.delete();
+      order_wrong_q <= 1'b0;
+    end else begin
+      order_wrong_q <= 1'b0;
+      if (admit_valid_o && admit_ready_i) begin
+        if (taken_order.size() == 0 || taken_order[0] != admit_o.slot) begin
+          order_wrong_q <= 1'b1;
+        end
+        if (taken_order.size() != 0) begin
+          void'(taken_order.pop_front());
+        end
+      end
+      if (load) begin
+        taken_order.push_back(free_slot);
+      end
+    end
+  end
+
+  // Every job taken is handed on once, in the order taken
+  ion_ctrl_admit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_wrong_q)
+  else $error("ion_ctrl_admit: job handed on out of admission order");
+
   ion_ctrl_admit_reset_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ring_reset_i & ~ring_busy_o) == ring_reset_i)
   else $error("ion_ctrl_admit: ring reset while the ring has jobs");
+`endif
 
 endmodule

@@ -395,6 +395,7 @@ module ion_ctrl_fetch
   );
 
   // Assertions
+`ifndef SYNTHESIS
   ion_ctrl_fetch_page :
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_ar_valid_o |-> 32'(desc_ar_o.addr[PageLow-1:0]) + (32'(desc_ar_o.len) + 1) * BeatBytes
@@ -440,9 +441,52 @@ module ion_ctrl_fetch
   assert property (@(posedge clk) disable iff (!rst_n) desc_r_valid_i |-> desc_r_i.last == info_pop)
   else $error("ion_ctrl_fetch: last beat does not end the read");
 
+  // Shadow state, for checks only
+  logic [SeqWidth-1:0] expect_seq_q  [Rings];
+  logic [ RingWidth:0] turns_waited_q[Rings];
+  logic                pick_taken;
+
+  assign pick_taken = (state_q == StPick) && pick_found && (free_entries != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        expect_seq_q[ring]   <= '0;
+        turns_waited_q[ring] <= '0;
+      end
+    end else begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        if (ring_reset_i[ring]) begin
+          expect_seq_q[ring] <= '0;
+        end else if (desc_done && (info.ring == RingWidth'(ring))) begin
+          expect_seq_q[ring] <= entry.seq + SeqWidth'(1);
+        end
+        if (!eligible[ring] || (pick_taken && (pick_ring == RingWidth'(ring)))) begin
+          turns_waited_q[ring] <= '0;
+        end else if (pick_taken) begin
+          turns_waited_q[ring] <= turns_waited_q[ring] + (RingWidth + 1)'(1);
+        end
+      end
+    end
+  end
+
+  // Descriptors enter the queue once each, in ring order
+  ion_ctrl_fetch_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_done |-> entry.seq == expect_seq_q[info.ring])
+  else $error("ion_ctrl_fetch: ring %0d descriptor %0d out of order", info.ring, entry.seq);
+
+  // An eligible ring is picked before any other ring is picked twice
+  for (genvar ring = 0; ring < Rings; ring++) begin : gen_turn_check
+    ion_ctrl_fetch_turn_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(turns_waited_q[ring]) < Rings)
+    else $error("ion_ctrl_fetch: ring %0d passed over for %0d turns", ring, turns_waited_q[ring]);
+  end
+
   ion_ctrl_fetch_reset_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ring_reset_i & ~ring_busy_o) == ring_reset_i)
   else $error("ion_ctrl_fetch: ring reset while the ring is fetching");
+`endif
 
 endmodule

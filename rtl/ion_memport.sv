@@ -386,6 +386,7 @@ module ion_memport
     $error("ion_memport: configuration does not match the package widths");
   end
 
+`ifndef SYNTHESIS
   // Outstanding bursts, for checks only
   read_count_t read_outstanding[ReadIds];
   write_count_t write_outstanding;
@@ -554,6 +555,64 @@ module ion_memport
     int'(mem_rsp_i.r.id) < ReadIds && read_outstanding[mem_rsp_i.r.id] != '0)
   else $error("ion_memport: R on ID %0d with no read outstanding", mem_rsp_i.r.id);
 
+  // Write bursts from acceptance to response, for checks only
+  // A completion is checked only where its requester kept the rule that wr_busy_o sets, taking it
+  // while the job's flag was low and not in the cycle after one of the job's output bursts.
+  // The sent count takes blocking assignments, because it is read and updated in one cycle.
+  /* verilator lint_off BLKSEQ */
+  typedef struct packed {
+    write_owner_t owner;
+    logic         ruled;
+  } taken_burst_t;
+
+  taken_burst_t                taken_bursts   [$];
+  int unsigned                 sent_bursts;
+  logic                        output_taken_q;
+  logic         [JobWidth-1:0] output_job_q;
+  logic                        cpl_early_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_bursts.delete();
+      sent_bursts = 0;
+      output_taken_q <= 1'b0;
+      output_job_q   <= '0;
+      cpl_early_q    <= 1'b0;
+    end else begin
+      cpl_early_q    <= 1'b0;
+      output_taken_q <= aw_take && !wr_aw_i.cpl;
+      output_job_q   <= wr_aw_i.job;
+      if (aw_sent && sent_bursts < taken_bursts.size()) begin
+        if (taken_bursts[sent_bursts].owner.cpl && taken_bursts[sent_bursts].ruled) begin
+          for (int unsigned index = 0; index < sent_bursts; index++) begin
+            if (!taken_bursts[index].owner.cpl
+                && taken_bursts[index].owner.job == taken_bursts[sent_bursts].owner.job) begin
+              cpl_early_q <= 1'b1;
+            end
+          end
+        end
+        sent_bursts++;
+      end
+      if (b_seen && taken_bursts.size() != 0) begin
+        void'(taken_bursts.pop_front());
+        if (sent_bursts != 0) begin
+          sent_bursts--;
+        end
+      end
+      if (aw_take) begin
+        taken_bursts.push_back(
+            '{owner: owner_in,
+            ruled: !wr_busy_o[wr_aw_i.job] && !(output_taken_q && output_job_q == wr_aw_i.job)});
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // A completion write leaves only after every response of its job's output writes
+  ion_memport_cpl_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !cpl_early_q)
+  else $error("ion_memport: completion write sent before its job's output responses");
+
   // Ready outputs stay low in reset
   ion_memport_ready_after_reset :
   assert property (@(posedge clk)
@@ -566,5 +625,6 @@ module ion_memport
   assert property (@(posedge clk) disable iff (!rst_n)
     b_done && !owner_head.cpl |-> job_bursts[owner_head.job] != '0)
   else $error("ion_memport: write response for job %0d with no burst counted", owner_head.job);
+`endif
 
 endmodule

@@ -29,7 +29,8 @@ module ion_rob
   localparam int unsigned ReadsPerId = Tags / Ids;
   localparam int unsigned IdIndexWidth = idx_width(Ids);
   localparam int unsigned LaneWidth = idx_width(ReadsPerId);
-  localparam int unsigned SlotWidth = BufAddrWidth;
+  localparam int unsigned TagIndexWidth = idx_width(Tags);
+  localparam int unsigned SlotWidth = idx_width(Beats);
   localparam int unsigned QueueAddrWidth = idx_width(QueueDepth);
   localparam int unsigned TagCountWidth = idx_width(Tags + 1);
   localparam int unsigned BeatCountFreeWidth = idx_width(Beats + 1);
@@ -41,7 +42,7 @@ module ion_rob
   localparam int unsigned PrefetchDepth = 3;
   localparam int unsigned PrefetchCountWidth = idx_width(PrefetchDepth + 1);
 
-  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [TagIndexWidth-1:0] tag_t;
   typedef logic [IdIndexWidth-1:0] id_index_t;
   typedef logic [LaneWidth-1:0] lane_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -434,17 +435,46 @@ module ion_rob
 
   // Assertions
 
-  // Configuration the structs were sized for
-  if (Tags != NumTags || Ids != NumRowIds || Beats != BufBeats || Tags % Ids != 0
-      || Cfg.num_jobs != NumJobs) begin : gen_cfg_check
+  // Counters wrap at powers of two, and the structs carry package widths
+  if ((Tags & (Tags - 1)) != 0 || (Ids & (Ids - 1)) != 0 || (Beats & (Beats - 1)) != 0
+      || (QueueDepth & (QueueDepth - 1)) != 0 || Tags % Ids != 0 || Ids > NumRowIds
+      || Beats < MaxRowBeats || Cfg.num_jobs != NumJobs) begin : gen_cfg_check
     $error("ion_rob: configuration does not match the package widths");
   end
 
+`ifndef SYNTHESIS
+
   // Shadow state, for checks only
-  logic  [ Tags-1:0] tag_live_q;
-  logic  [Beats-1:0] slot_written_q;
-  tag_t              release_tag_q;
-  slot_t             r_offset;
+  localparam int unsigned ReleaseStallLimit = 4;
+
+  logic        [ Tags-1:0] tag_live_q;
+  logic        [Beats-1:0] slot_written_q;
+  tag_t                    release_tag_q;
+  slot_t                   r_offset;
+  beat_count_t             beats_live_q;
+  logic        [      2:0] release_stall_q;
+  logic                    release_owed;
+
+  // A unit is owed while an entry waits, the consumer is ready and the head is not a read
+  // whose beats are still out
+  assign release_owed = rel_ready_i
+      && ((free_entries_q != AllEntries) || queue_data_valid_q || head_valid || out_valid_q)
+      && !(head_valid && head_is_read && !tag_done_q[head.tag] && !out_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_live_q    <= '0;
+      release_stall_q <= '0;
+    end else begin
+      beats_live_q <= beats_live_q + (issue ? beat_count_t'(req_i.beats) : '0)
+          - (tag_freed ? beats_freed : '0);
+      if (release_owed && !rel_valid_o) begin
+        release_stall_q <= release_stall_q + 3'd1;
+      end else begin
+        release_stall_q <= '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,6 +519,22 @@ module ion_rob
   assert property (@(posedge clk) disable iff (!rst_n)
     release_read |-> tag_done_q[head.tag] && slot_written_q[release_slot_q])
   else $error("ion_rob: beat of tag %0d released before it returned", head.tag);
+
+  ion_rob_tags_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_tags_q) + $countones(
+      tag_live_q
+  ) == Tags)
+  else $error("ion_rob: %0d tags free with %0d outstanding", free_tags_q, $countones(tag_live_q));
+
+  ion_rob_beats_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(free_beats_q) + 32'(beats_live_q) == Beats)
+  else $error("ion_rob: %0d beats free with %0d reserved", free_beats_q, beats_live_q);
+
+  // A complete head leaves without waiting while the consumer is ready
+  ion_rob_release_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(release_stall_q) < ReleaseStallLimit)
+  else $error("ion_rob: no release for %0d cycles with a complete head", release_stall_q);
 
   // Returning beats land in their own reserved slots
   ion_rob_r_outstanding :
@@ -551,5 +597,6 @@ module ion_rob
   ion_rob_ready_after_reset :
   assert property (@(posedge clk) !live_q |-> !req_ready_o)
   else $error("ion_rob: ready before the first cycle out of reset");
+`endif
 
 endmodule

@@ -42,7 +42,7 @@ module ion_vermgr
   localparam int unsigned HolderWidth = $clog2(Jobs + 1);
   localparam int unsigned DirDepth = 2 * Tables;
   localparam int unsigned DescWidth = $bits(ion_tbl_desc_t);
-  localparam int unsigned GroupSize = 8;
+  localparam int unsigned GroupSize = (Tables < 8) ? Tables : 8;
   localparam int unsigned Groups = Tables / GroupSize;
   localparam int unsigned GroupCountWidth = $clog2(GroupSize + 1);
   localparam int unsigned TotalWidth = $clog2(Tables + 1);
@@ -555,6 +555,7 @@ module ion_vermgr
     $error("ion_vermgr: the table count must be a multiple of %0d", GroupSize);
   end
 
+`ifndef SYNTHESIS
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
@@ -627,6 +628,49 @@ module ion_vermgr
   assert property (!$isunknown({slot_held_o, commit_pending_o, lookup_ready_o, event_valid_o}))
   else $error("ion_vermgr: unknown control output");
 
+  ion_vermgr_stage_refused :
+  assert property (stage_valid_i |-> stage_refused_o == (commit_pending_o && mask_q[stage_i.table_id]))
+  else $error("ion_vermgr: staging write to table %0d refused wrongly", stage_i.table_id);
+
+  // Check each table's flip and each held slot's version
+  for (genvar t = 0; t < Tables; t++) begin : gen_flip_check
+    logic active_here;
+    gen_t gen_here;
+
+    assign active_here = active_q[t];
+    assign gen_here    = gen_q[t];
+
+    ion_vermgr_commit_flip :
+    assert property (commit_apply && mask_q[t] |=> active_here != $past(
+        active_here
+    ) && gen_here == $past(
+        gen_here
+    ) + gen_t'(1))
+    else $error("ion_vermgr: table %0d not flipped by its commit", t);
+
+    ion_vermgr_flip_only_at_commit :
+    assert property (!(commit_apply && mask_q[t]) |=> $stable(active_here) && $stable(gen_here))
+    else $error("ion_vermgr: table %0d flipped outside a commit", t);
+  end
+
+  for (genvar s = 0; s < Jobs; s++) begin : gen_hold_check
+    table_t table_here;
+    gen_t   gen_here;
+
+    assign table_here = slot_table_q[s];
+    assign gen_here   = slot_gen_q[s];
+
+    ion_vermgr_hold_stable :
+    assert property (held_q[s] |=> !held_q[s] || ($stable(table_here) && $stable(gen_here)))
+    else $error("ion_vermgr: slot %0d changed its held version", s);
+
+    ion_vermgr_event_unheld :
+    assert property (event_push && !(drop_done && pick_onehot_q[s]) |->
+                     !(held_q[s] && slot_table_q[s] == event_in.table_id
+                       && slot_gen_q[s] == event_in.gen))
+    else $error("ion_vermgr: event for a version that slot %0d still holds", s);
+  end
+
   // Check holder counts against the slots
   for (genvar t = 0; t < Tables; t++) begin : gen_holders_check
     logic [HolderWidth-1:0] slots_holding;
@@ -648,7 +692,6 @@ module ion_vermgr
       );
   end
 
-`ifndef SYNTHESIS
   // Check every event against the versions that existed, in simulation only
   // The version maps take blocking assignments, because an entry can be written and read in one
   // cycle. The flags that the assertions read are registered.

@@ -83,6 +83,7 @@ module ion_fifo #(
     $error("ion_fifo: Depth must be at least 2");
   end
 
+`ifndef SYNTHESIS
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
@@ -96,8 +97,20 @@ module ion_fifo #(
   assert property (pop |-> fill != '0)
   else $error("ion_fifo: pop while empty");
 
+  ion_fifo_fill_flags :
+  assert property (in_ready == (fill != FullCount) && out_valid == (fill != '0))
+  else $error("ion_fifo: handshake flags disagree with fill level %0d", fill);
+
+  // The fill counter can hold a value past the depth unless the depth is one less than a power of two
+  if ((2 ** CountWidth) - 1 > Depth) begin : gen_fill_range
+    ion_fifo_fill_range :
+    assert property (fill <= FullCount)
+    else $error("ion_fifo: fill level %0d past the depth", fill);
+  end
+
   ion_fifo_out_stable :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
   else $error("ion_fifo: out_data changed while stalled");
+`endif
 
 endmodule

@@ -129,6 +129,7 @@ module ion_ram_1r1w #(
     $error("ion_ram_1r1w: Depth must be at least 2");
   end
 
+`ifndef SYNTHESIS
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
@@ -145,5 +146,6 @@ module ion_ram_1r1w #(
   ion_ram_enables_known :
   assert property (!$isunknown({wr_en, rd_en}))
   else $error("ion_ram_1r1w: unknown enable");
+`endif
 
 endmodule

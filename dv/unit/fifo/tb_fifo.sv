@@ -27,12 +27,14 @@ module tb_fifo_check #(
   entry_t                       out_data;
   logic        [CountWidth-1:0] count;
 
-  entry_t                       model        [$];
+  entry_t                       model          [$];
   int unsigned                  push_rate;
   int unsigned                  pop_rate;
   int unsigned                  pops_checked;
   int unsigned                  full_cycles;
   int unsigned                  errors;
+  entry_t                       expected_head;
+  int unsigned                  expected_count;
 
   ion_fifo #(
       .data_t(entry_t),
@@ -49,6 +51,12 @@ module tb_fifo_check #(
       .count    (count)
   );
 
+  // Entries leave once each, in push order
+  ion_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_ready |-> expected_count != 0 && out_data == expected_head)
+  else $error("[tb_fifo depth %0d] popped 0x%h, expected 0x%h", Depth, out_data, expected_head);
+
   task automatic report(input string what, input int unsigned cycle);
     errors++;
     if (errors <= 10) begin
@@ -60,15 +68,17 @@ module tb_fifo_check #(
   endtask
 
   initial begin
-    done         = 1'b0;
-    in_valid     = 1'b0;
-    in_data      = '0;
-    out_ready    = 1'b0;
-    push_rate    = 50;
-    pop_rate     = 50;
-    pops_checked = 0;
-    full_cycles  = 0;
-    errors       = 0;
+    done           = 1'b0;
+    in_valid       = 1'b0;
+    in_data        = '0;
+    out_ready      = 1'b0;
+    push_rate      = 50;
+    pop_rate       = 50;
+    pops_checked   = 0;
+    full_cycles    = 0;
+    errors         = 0;
+    expected_head  = '0;
+    expected_count = 0;
 
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       @(negedge clk);
@@ -76,6 +86,7 @@ module tb_fifo_check #(
       // Empty the model during reset
       if (!rst_n) begin
         model.delete();
+        expected_count = 0;
         if (count != '0 || out_valid || !in_ready) begin
           report("not empty in reset", cycle);
         end
@@ -108,9 +119,13 @@ module tb_fifo_check #(
       end
 
       // Drive both sides
-      in_valid  = ($urandom_range(99) < push_rate);
-      in_data   = entry_t'($urandom);
+      in_valid = ($urandom_range(99) < push_rate);
+      in_data = entry_t'($urandom);
       out_ready = ($urandom_range(99) < pop_rate);
+
+      // Show the head that the next edge may pop
+      expected_count = model.size();
+      expected_head = (model.size() != 0) ? model[0] : '0;
 
       // Update the model
       if (out_valid && out_ready) begin
