@@ -483,6 +483,21 @@ module ion_ctrl_fetch
     else $error("ion_ctrl_fetch: ring %0d passed over for %0d turns", ring, turns_waited_q[ring]);
   end
 
+  // A ring that may fetch is picked as soon as the queue has room
+  ion_ctrl_fetch_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_q == StPick) && (eligible != '0) && (free_entries != '0) |-> pick_taken)
+  else $error("ion_ctrl_fetch: no ring picked while ring fetches are due");
+
+  // A turn that starts with queue room reads at once
+  ion_ctrl_fetch_turn_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_q == StSetup) && turn_ok && (free_entries != '0) |->
+        ##2 desc_ar_valid_o && (ring_q == $past(
+      ring_q, 2
+  )))
+  else $error("ion_ctrl_fetch: turn of ring %0d started without a read", ring_q);
+
   ion_ctrl_fetch_reset_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ring_reset_i & ~ring_busy_o) == ring_reset_i)

@@ -19,4 +19,10 @@ interface tb_rob_if
   ion_rel_t                    rel;
   logic                        drop_valid;
   logic         [JobWidth-1:0] drop_slot;
+  logic                        release_wrong = 1'b0;
+
+  // Released units match the scoreboard in order, data, beat and error
+  ion_rob_release_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_wrong)
+  else $error("tb_rob: released unit differs from the scoreboard");
 endinterface

@@ -435,6 +435,8 @@ package tb_rob_pkg;
       tb_rob_entry entry;
       ion_rel_t    want;
 
+      vif.release_wrong = 1'b0;
+
       // Held output
       if (rel_stalled && (vif.rel_valid !== 1'b1 || vif.rel !== rel_held)) begin
         report("release output changed while stalled");
@@ -449,6 +451,7 @@ package tb_rob_pkg;
         return;
       end
       if (expected.size() == 0) begin
+        vif.release_wrong = 1'b1;
         report("release with nothing expected");
         return;
       end
@@ -462,6 +465,7 @@ package tb_rob_pkg;
       want.tok = entry.req.tok;
       if (entry.req.tok.kind == TokRow) begin
         if (entry.read.returned != entry.read.beats()) begin
+          vif.release_wrong = 1'b1;
           report($sformatf(
                  "read %0d released with %0d of %0d beats returned",
                  entry.read.number,
@@ -476,6 +480,7 @@ package tb_rob_pkg;
         want.err  = entry.read.err;
         if (vif.rel.data !== want.data || vif.rel.beat !== want.beat || vif.rel.err !== want.err
             || vif.rel.tok !== want.tok) begin
+          vif.release_wrong = 1'b1;
           report($sformatf(
                  "read %0d beat %0d: got beat %0d err %b kind %0d job %0d, expected beat %0d err %b job %0d%s",
                  entry.read.number,
@@ -499,6 +504,7 @@ package tb_rob_pkg;
         end
       end else begin
         if (vif.rel.tok !== want.tok) begin
+          vif.release_wrong = 1'b1;
           report($sformatf(
                  "token kind %0d job %0d bag %0d, expected kind %0d job %0d bag %0d",
                  vif.rel.tok.kind,
