@@ -11,13 +11,13 @@ TESTS :=
 TESTS_LATE :=
 
 include tools/tools.mk
--include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk model/model.mk
+-include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/formal/formal.mk model/model.mk
 
-.PHONY: all ci lint test elab synth mutants venv clean $(TESTS)
+.PHONY: all ci lint test elab formal synth mutants venv clean $(TESTS)
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # Python environment for models and checkers
 venv: $(VENV)/.installed

@@ -1,0 +1,388 @@
+// Read tracker and reorder buffer proof
+
+module ion_rob_fv
+  import ion_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               req_valid_i,
+    input ion_row_req_t       req_i,
+    input logic               row_ar_ready_i,
+    input logic               r_offer,
+    input logic               r_pick,
+    input logic         [1:0] r_resp,
+    input logic               rel_ready_i,
+    input logic               choose
+);
+
+  // Reduced build S sizes
+  function automatic ion_cfg_t reduced();
+    ion_cfg_t cfg;
+    cfg               = IonCfgS;
+    cfg.num_tags      = 4;
+    cfg.num_row_ids   = 2;
+    cfg.buf_beats     = 16;
+    cfg.release_depth = 4;
+    return cfg;
+  endfunction
+
+  localparam ion_cfg_t Cfg = reduced();
+  localparam int unsigned Tags = Cfg.num_tags;
+  localparam int unsigned Ids = Cfg.num_row_ids;
+  localparam int unsigned Beats = Cfg.buf_beats;
+  localparam int unsigned ReadsPerId = Tags / Ids;
+  localparam int unsigned ReleaseBound = 6;
+
+  typedef logic [$clog2(Tags)-1:0] tag_t;
+  typedef logic [$clog2(Beats)-1:0] slot_t;
+  typedef logic [RowBeatWidth-1:0] beat_t;
+  typedef logic [7:0] units_t;
+  typedef logic [3:0] address_t;
+
+  typedef struct packed {
+    address_t address;
+    beat_t    last;
+    tag_t     tag;
+    slot_t    base;
+    logic     tracked;
+  } read_t;
+
+  logic                       req_ready_o;
+  logic                       row_ar_valid_o;
+  ion_rd_req_t                row_ar_o;
+  logic                       row_r_valid_i;
+  ion_rd_rsp_t                row_r_i;
+  logic                       rel_valid_o;
+  ion_rel_t                   rel_o;
+  logic                       drop_valid_o;
+  logic        [JobWidth-1:0] drop_slot_o;
+
+  ion_rob #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid_i   (req_valid_i),
+      .req_ready_o   (req_ready_o),
+      .req_i         (req_i),
+      .row_ar_valid_o(row_ar_valid_o),
+      .row_ar_ready_i(row_ar_ready_i),
+      .row_ar_o      (row_ar_o),
+      .row_r_valid_i (row_r_valid_i),
+      .row_r_i       (row_r_i),
+      .rel_valid_o   (rel_valid_o),
+      .rel_ready_i   (rel_ready_i),
+      .rel_o         (rel_o),
+      .drop_valid_o  (drop_valid_o),
+      .drop_slot_o   (drop_slot_o)
+  );
+
+  // Start from reset
+  logic first_q = 1'b1;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+    assume (rst_n != first_q);
+  end
+
+  // Handshakes
+  logic   take;
+  logic   take_read;
+  logic   ar_fire;
+  logic   rel_fire;
+  units_t take_units;
+
+  assign take       = req_valid_i && req_ready_o;
+  assign take_read  = take && (req_i.tok.kind == TokRow);
+  assign ar_fire    = row_ar_valid_o && row_ar_ready_i;
+  assign rel_fire   = rel_valid_o && rel_ready_i;
+  assign take_units = take_read ? units_t'(req_i.beats) : units_t'(take);
+
+  // Requests are well formed and hold until taken
+  logic         wait_q;
+  ion_row_req_t wait_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q     <= 1'b0;
+      wait_req_q <= '0;
+    end else begin
+      wait_q     <= req_valid_i && !req_ready_o;
+      wait_req_q <= req_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assume (req_i.tok.kind != ion_tok_kind_e'(2'd3));
+      if (req_i.tok.kind == TokRow) begin
+        assume (req_i.beats != '0 && req_i.beats <= BeatCountWidth'(MaxRowBeats));
+      end
+      if (wait_q) begin
+        assume (req_valid_i && req_i == wait_req_q);
+      end
+    end
+  end
+
+  // Memory: reads queue per ID, return in order within an ID and in any order across IDs
+  read_t           mem_q      [Ids] [ReadsPerId];
+  logic  [    1:0] mem_count_q[Ids];
+  beat_t           mem_beat_q [Ids];
+  tag_t            ar_tag_q;
+  slot_t           ar_slot_q;
+  read_t           ar_read;
+  read_t           r_read;
+  logic            ar_id;
+
+  logic  [Ids-1:0] mem_push;
+  logic  [Ids-1:0] mem_pop;
+
+  assign ar_id = row_ar_o.id[0];
+
+  for (genvar id = 0; id < Ids; id++) begin : gen_memory
+    assign mem_push[id] = ar_fire && (ar_id == 1'(id));
+    assign mem_pop[id]  = row_r_valid_i && (r_pick == 1'(id)) && row_r_i.last;
+  end
+  assign r_read = mem_q[r_pick][0];
+  assign row_r_valid_i = r_offer && (mem_count_q[r_pick] != '0);
+
+  always_comb begin
+    row_r_i      = '0;
+    row_r_i.id   = IdWidth'(r_pick);
+    row_r_i.data = DataWidth'({r_read.address, mem_beat_q[r_pick]});
+    row_r_i.resp = r_resp;
+    row_r_i.last = (mem_beat_q[r_pick] == r_read.last);
+  end
+
+  // Tracked request
+  logic           trk_q;
+  units_t         trk_ahead_q;
+  ion_tok_t       trk_tok_q;
+  address_t       trk_address_q;
+  logic           trk_read_q;
+  beat_t          trk_last_q;
+  beat_t          trk_sent_q;
+  logic     [4:0] trk_returned_q;
+  logic           trk_err_q;
+  logic           trk_ar_q;
+  logic     [2:0] trk_ar_ahead_q;
+  logic           start;
+  logic           trk_head;
+  logic           trk_unit;
+  logic           trk_end;
+  logic           trk_ar;
+  logic           trk_beat;
+
+  assign start    = take && choose && !trk_q;
+  assign trk_head = trk_q && (trk_ahead_q == '0);
+  assign trk_unit = rel_fire && trk_head;
+  assign trk_end  = trk_unit && (!trk_read_q || trk_sent_q == trk_last_q);
+  assign trk_ar   = ar_fire && trk_ar_q && (trk_ar_ahead_q == '0);
+  assign trk_beat = row_r_valid_i && r_read.tracked;
+
+  always_comb begin
+    ar_read         = '0;
+    ar_read.address = row_ar_o.addr[3:0];
+    ar_read.last    = beat_t'(row_ar_o.len);
+    ar_read.tag     = ar_tag_q;
+    ar_read.base    = ar_slot_q;
+    ar_read.tracked = trk_ar;
+  end
+
+  // Outstanding units and reads
+  units_t units_q;
+  logic [2:0] reads_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      units_q   <= '0;
+      reads_q   <= '0;
+      ar_tag_q  <= '0;
+      ar_slot_q <= '0;
+      for (int id = 0; id < Ids; id++) begin
+        mem_count_q[id] <= '0;
+        mem_beat_q[id]  <= '0;
+        for (int entry = 0; entry < ReadsPerId; entry++) begin
+          mem_q[id][entry] <= '0;
+        end
+      end
+    end else begin
+      units_q <= units_q + take_units - units_t'(rel_fire);
+      reads_q <= reads_q + 3'(take_read) - 3'(ar_fire);
+
+      if (ar_fire) begin
+        ar_tag_q  <= ar_tag_q + tag_t'(1);
+        ar_slot_q <= ar_slot_q + slot_t'(row_ar_o.len) + slot_t'(1);
+      end
+
+      for (int id = 0; id < Ids; id++) begin
+        if (row_r_valid_i && (r_pick == 1'(id))) begin
+          mem_beat_q[id] <= row_r_i.last ? '0 : mem_beat_q[id] + beat_t'(1);
+        end
+        if (mem_pop[id]) begin
+          mem_q[id][0] <= mem_q[id][1];
+        end
+        if (mem_push[id]) begin
+          mem_q[id][mem_pop[id]?2'(mem_count_q[id])-2'd1 : 2'(mem_count_q[id])] <= ar_read;
+        end
+        mem_count_q[id] <= mem_count_q[id] + 2'(mem_push[id]) - 2'(mem_pop[id]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_q          <= 1'b0;
+      trk_ahead_q    <= '0;
+      trk_tok_q      <= '0;
+      trk_read_q     <= 1'b0;
+      trk_last_q     <= '0;
+      trk_address_q  <= '0;
+      trk_sent_q     <= '0;
+      trk_returned_q <= '0;
+      trk_err_q      <= 1'b0;
+      trk_ar_q       <= 1'b0;
+      trk_ar_ahead_q <= '0;
+    end else begin
+      if (start) begin
+        trk_q          <= 1'b1;
+        trk_ahead_q    <= units_q - units_t'(rel_fire);
+        trk_tok_q      <= req_i.tok;
+        trk_read_q     <= take_read;
+        trk_last_q     <= beat_t'(req_i.beats - BeatCountWidth'(1));
+        trk_address_q  <= req_i.addr[3:0];
+        trk_sent_q     <= '0;
+        trk_returned_q <= '0;
+        trk_err_q      <= 1'b0;
+        trk_ar_q       <= take_read;
+        trk_ar_ahead_q <= reads_q - 3'(ar_fire);
+      end else begin
+        if (trk_end) begin
+          trk_q <= 1'b0;
+        end else if (trk_unit) begin
+          trk_sent_q <= trk_sent_q + beat_t'(1);
+        end else if (trk_q && rel_fire) begin
+          trk_ahead_q <= trk_ahead_q - units_t'(1);
+        end
+
+        if (trk_ar) begin
+          trk_ar_q <= 1'b0;
+        end else if (ar_fire && trk_ar_q) begin
+          trk_ar_ahead_q <= trk_ar_ahead_q - 3'd1;
+        end
+
+        if (trk_beat) begin
+          trk_returned_q <= trk_returned_q + 5'd1;
+          if (r_resp[1]) begin
+            trk_err_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Tags and beats held by the tracker
+  logic [Tags-1:0] tag_live_q;
+  logic [     6:0] beats_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_live_q   <= '0;
+      beats_live_q <= '0;
+    end else begin
+      if (u_dut.issue) begin
+        tag_live_q[u_dut.next_tag_q] <= 1'b1;
+      end
+      if (u_dut.tag_freed) begin
+        tag_live_q[u_dut.out_tag_q] <= 1'b0;
+      end
+      beats_live_q <= beats_live_q + (u_dut.issue ? 7'(req_i.beats) : 7'd0)
+          - (u_dut.tag_freed ? 7'(u_dut.beats_freed) : 7'd0);
+    end
+  end
+
+  // Wait of the tracked entry at the head while the consumer is ready
+  logic [5:0] head_wait_q;
+  logic       head_ready;
+
+  assign head_ready = trk_head && (!trk_read_q || trk_returned_q == 5'(trk_last_q) + 5'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait_q <= '0;
+    end else if (head_ready && rel_ready_i && !trk_unit) begin
+      head_wait_q <= head_wait_q + 6'd1;
+    end else begin
+      head_wait_q <= '0;
+    end
+  end
+
+  // Properties
+  always @(posedge clk) begin
+    if (rst_n) begin
+`ifdef ION_FV_ORDER
+      // Release is in issue order, each unit once
+      if (rel_fire) begin
+        assert (units_q != '0);
+      end
+      if (trk_unit) begin
+        assert (rel_o.tok.kind == trk_tok_q.kind);
+        assert (rel_o.tok.job == trk_tok_q.job);
+        assert (rel_o.tok.bag[7:0] == trk_tok_q.bag[7:0]);
+        if (trk_read_q) begin
+          assert (rel_o.beat == trk_tok_q.beat_base + trk_sent_q);
+        end
+      end
+`endif
+
+`ifdef ION_FV_DATA
+      // Released beats carry their own read's data and error
+      if (trk_unit) begin
+        if (trk_read_q) begin
+          assert (rel_o.data[7:0] == {trk_address_q, trk_sent_q});
+          assert (rel_o.err == trk_err_q);
+        end else begin
+          assert (!rel_o.err);
+        end
+      end
+`endif
+
+`ifdef ION_FV_RETURN
+      // Reads leave in issue order with their own address and length
+      if (ar_fire) begin
+        assert (reads_q != '0);
+        assert (row_ar_o.id < IdWidth'(Ids));
+        assert (mem_count_q[ar_id] < 2'(ReadsPerId));
+      end
+      if (trk_ar) begin
+        assert (row_ar_o.addr[3:0] == trk_address_q);
+        assert (row_ar_o.len == 8'(trk_last_q));
+      end
+
+      // Returning beats land in their own tag's slots
+      if (row_r_valid_i) begin
+        assert (u_dut.r_tag == r_read.tag);
+        assert (u_dut.r_slot == r_read.base + slot_t'(mem_beat_q[r_pick]));
+      end
+`endif
+
+`ifdef ION_FV_TAGS
+      // Tags and beats are freed once
+      if (u_dut.issue) begin
+        assert (!tag_live_q[u_dut.next_tag_q]);
+      end
+      if (u_dut.tag_freed) begin
+        assert (tag_live_q[u_dut.out_tag_q]);
+      end
+      assert (32'(u_dut.free_tags_q) + $countones(tag_live_q) == Tags);
+      assert (32'(u_dut.free_beats_q) + 32'(beats_live_q) == Beats);
+`endif
+
+`ifdef ION_FV_PROGRESS
+      // A complete head entry leaves within the bound
+      assert (head_wait_q < 6'(ReleaseBound));
+`endif
+    end
+  end
+
+endmodule
