@@ -1,0 +1,314 @@
+Formal proofs
+=============
+
+SymbiYosys proves the ordering, ownership and progress rules of five units of
+Ionia-EMB on their RTL at reduced sizes. Each proof is a wrapper in
+``dv/formal`` that instantiates one unit with a reduced value of the
+configuration struct ``ion_cfg_t``, drives its inputs by the rules of the
+units around it, keeps the shadow state that a property needs, and states
+each property as an immediate assertion. The same properties are written as
+concurrent assertions with the prefix ``ion_`` at the end of the unit's RTL,
+or in its unit testbench where they need a model of memory, so the unit and
+top-level tests check them in simulation too.
+
+Run every proof with::
+
+    make formal
+
+The target runs each proof as one task of a ``.sby`` file, two at a time,
+with a limit of 240 s each (``FORMAL_JOBS`` and ``FORMAL_TIMEOUT`` change
+them). A proof passes only where sby exits with status 0 and its status file
+reads ``PASS``. A counterexample, an undecided induction, a time-out or a tool
+that does not run fails the target. Logs and traces go to ``build/formal``.
+
+The proof front end reads immediate assertions and one-expression clocked
+assertions only, so the proofs read the RTL with ``SYNTHESIS`` defined. The
+concurrent assertions of each unit sit inside an ``ifndef SYNTHESIS`` block
+for that reason, and synthesis skips them in the same way.
+
+Modes
+-----
+
+Three modes are used:
+
+- PDR (``abc pdr``) finds an inductive invariant by itself. Its pass holds
+  for every reachable state, without a depth.
+- k-induction (``smtbmc`` with bitwuzla) checks the properties from reset to
+  the stated depth, then shows that any run of that length through states
+  that meet every assertion, started from an unconstrained state, meets them
+  in the next cycle. The wrappers add the invariants that make this step
+  hold (fill levels and pointers of FIFOs, holder counts, the order of
+  entries in flight). Its pass is unbounded.
+- BMC (``abc bmc3``) checks every run from reset up to the stated number of
+  cycles and proves nothing beyond it.
+
+Every proof starts from reset, with ``rst_n`` low in the first cycle and high
+after it. A run of ``make formal`` took 3 min 51 s with two proofs at a time
+on the 8-core build machine, of which the read tracker proofs took 5 min
+of proof time together.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Sizes
+     - Mode
+     - Depth
+     - Result
+   * - ``ion_fifo-depth4``, ``ion_fifo-depth3``
+     - ``ion_fifo``
+     - 4 and 3 entries of 8 bits
+     - PDR
+     - unbounded
+     - pass
+   * - ``ion_rob-order``
+     - ``ion_rob``
+     - 4 tags on 2 IDs, 16 buffer beats, 4 release entries
+     - BMC
+     - 15 cycles
+     - pass
+   * - ``ion_rob-data``
+     - ``ion_rob``
+     - as above
+     - BMC
+     - 14 cycles
+     - pass
+   * - ``ion_rob-return``
+     - ``ion_rob``
+     - as above
+     - BMC
+     - 12 cycles
+     - pass
+   * - ``ion_rob-tags``
+     - ``ion_rob``
+     - as above
+     - BMC
+     - 15 cycles
+     - pass
+   * - ``ion_rob-progress``
+     - ``ion_rob``
+     - as above
+     - BMC
+     - 20 cycles
+     - pass
+   * - ``ion_vermgr-hold``, ``-commit``, ``-queue``
+     - ``ion_vermgr``
+     - 4 tables, 4 job slots, 4 events
+     - PDR
+     - unbounded
+     - pass
+   * - ``ion_vermgr-events``
+     - ``ion_vermgr``
+     - as above
+     - k-induction
+     - 2, unbounded
+     - pass
+   * - ``ion_ctrl_fetch-progress``
+     - ``ion_ctrl_fetch``
+     - build S (8 rings, 4 queue entries)
+     - PDR
+     - unbounded
+     - pass
+   * - ``ion_ctrl_fetch-once``
+     - ``ion_ctrl_fetch``
+     - build S
+     - k-induction
+     - 2, unbounded
+     - pass
+   * - ``ion_ctrl_admit``
+     - ``ion_ctrl_admit``
+     - 2 rings, 4 job slots
+     - k-induction
+     - 2, unbounded
+     - pass
+   * - ``ion_memport-page``
+     - ``ion_memport``
+     - build S
+     - PDR
+     - unbounded
+     - pass
+   * - ``ion_memport-completion``
+     - ``ion_memport``
+     - build S, at most 4 write bursts in flight
+     - k-induction
+     - 4, unbounded
+     - pass
+
+FIFO
+----
+
+The wrapper follows one entry, chosen by the solver at its push, and counts
+the entries ahead of it. The proof shows that the fill level stays within the
+depth and matches ``in_ready`` and ``out_valid``, that the followed entry
+stays inside the FIFO, and that it leaves with its own data when no entry is
+ahead of it. Because the entry is arbitrary, no entry is lost, duplicated or
+reordered. The simulation form is ``ion_fifo_fill_flags`` and
+``ion_fifo_fill_range`` in the RTL and ``ion_fifo_order`` in the FIFO
+testbench.
+
+Read tracker and reorder buffer
+-------------------------------
+
+The wrapper feeds the read tracker requests that hold until taken, with reads
+of 1 to 16 beats and tokens in any mix. It models memory as a queue of reads
+per ID that returns beats in order within an ID and in any order across IDs,
+with any response code and any gap. It follows one request, chosen by the
+solver, through issue, return and release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``order``
+     - Every released unit was issued. The followed request is released after
+       every earlier unit, with its own kind, job and bag, and its beats are
+       numbered from its own first beat.
+     - ``ion_rob_release_order``, ``ion_rob_release_done``, and
+       ``ion_rob_release_data`` in the unit testbench
+   * - ``data``
+     - Each released beat of the followed read carries the data that memory
+       returned for that beat, and the error flag of its own read.
+     - ``ion_rob_release_data`` in the unit testbench
+   * - ``return``
+     - Reads leave on AR in issue order with their own address and length,
+       no ID has more than its share of reads out, and each returning beat is
+       written to the slot reserved for its own tag and beat.
+     - ``ion_rob_r_outstanding``, ``ion_rob_r_reserved``,
+       ``ion_rob_r_unwritten``
+   * - ``tags``
+     - A tag is issued only while free and freed only while outstanding, and
+       the free tag and beat counts plus the outstanding ones equal the sizes.
+     - ``ion_rob_issue_free_tag``, ``ion_rob_retire_live_tag``,
+       ``ion_rob_tags_accounted``, ``ion_rob_beats_accounted``
+   * - ``progress``
+     - Once the followed entry is the oldest and all its beats have returned,
+       it releases a unit at least every 6 cycles while the consumer is
+       ready, with the buffer full or not.
+     - ``ion_rob_release_progress`` (no release gap of 4 cycles or more while
+       a complete entry waits)
+
+These proofs are bounded. PDR had not converged after two to six minutes on
+any of them, and k-induction needs invariants that map the release queue, its
+read-ahead, the output register and the per-ID return counters onto the
+issue order, which have not been written. The depths are those that finish
+within the time budget of ``make formal``. A 16-beat read fills the buffer
+within the depth of ``progress``, but no run within these depths returns and
+releases more than a few reads.
+
+Version manager
+---------------
+
+The wrapper looks up only free slots, holds a lookup until it is taken, drops
+a slot at most once, and keeps the host rule of the specification that a
+table is never committed onto the generation of a version that is still held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``hold``
+     - A held slot keeps its table and generation until its hold is dropped,
+       and a lookup answers with the generation that the slot holds.
+     - ``ion_vermgr_hold_stable``, ``ion_vermgr_holders_match``
+   * - ``events``
+     - A retire event names a version that is no longer active and that no
+       other slot holds. One replaced version of one table, both chosen by
+       the solver, is pushed at most once, and until then it is either
+       pending in the commit's drain or held by a slot.
+     - ``ion_vermgr_event_inactive``, ``ion_vermgr_event_unheld``,
+       ``ion_vermgr_event_once``, ``ion_vermgr_event_existed``
+   * - ``commit``
+     - A commit flips the active slot and adds one to the generation of every
+       table of its mask in one cycle, and of no other table in any cycle.
+       The pending mask is the one the host wrote. A staging write is refused
+       exactly when it meets a pending commit's mask, and a refused write
+       changes no valid bit.
+     - ``ion_vermgr_commit_flip``, ``ion_vermgr_flip_only_at_commit``,
+       ``ion_vermgr_stage_refused``
+   * - ``queue``
+     - No event is pushed into a full queue, and the count never passes the
+       depth.
+     - ``ion_vermgr_event_fits``, ``ion_vermgr_reserved_fits``
+
+Control and rings
+-----------------
+
+``ion_ctrl_fetch`` is proved at build S sizes, with ring bases and sizes held
+and memory answering each descriptor read in order, two beats a descriptor,
+with any response code. ``ion_ctrl_admit`` is proved with 2 rings and 4 job
+slots. Its wrapper presents queue heads that hold until taken and number each
+ring's descriptors in order, answers lookups in the next cycle as the version
+manager does, and completes jobs in the order they were handed on, as the
+merge unit does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``ion_ctrl_fetch-progress``
+     - A ring that stays enabled, not paused and with posted descriptors is
+       picked before other rings take eight turns, a ring is picked as soon
+       as one may fetch and the descriptor queue has room, and a turn that
+       starts with room in the queue requests its read two cycles later.
+     - ``ion_ctrl_fetch_turn_bound``, ``ion_ctrl_fetch_pick``,
+       ``ion_ctrl_fetch_turn_read``
+   * - ``ion_ctrl_fetch-once``
+     - Descriptors enter the queue once each, in the order of their ring
+       index, and each ring's consumer index is the end of its reads.
+     - ``ion_ctrl_fetch_seq_order``
+   * - ``ion_ctrl_admit``
+     - Every job taken from the queue is handed to the streamer once, in the
+       order taken, with its own ring and index, and every ring completes its
+       descriptors in ring order.
+     - ``ion_ctrl_admit_order``, ``ion_ctrl_admit_cpl_order``
+
+The progress bound is given in turns rather than cycles. A turn can start
+only once the descriptor queue has room, which depends on how fast admission
+takes the queue's head, so a bound in cycles holds only for a stated
+environment.
+
+Memory port
+-----------
+
+The memory port is proved at build S sizes. Its requesters hold requests until
+taken and keep every burst inside one 4 KB page, memory answers each write in
+order, and the merge unit offers a completion only while the job's
+``wr_busy_o`` flag is low and not in the cycle after one of the job's output
+bursts was taken. The wrapper limits the write bursts between acceptance and
+response to 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``page``
+     - Every AR and AW burst on the manager port is beat aligned, at most 16
+       beats long and inside one 4 KB page.
+     - ``ion_memport_ar_page``, ``ion_memport_aw_page``
+   * - ``completion``
+     - A completion write leaves on AW only after every earlier output burst
+       of its job has its B response, and each completion response names its
+       own job.
+     - ``ion_memport_cpl_after_writes``
+
+Limits
+------
+
+- The read tracker proofs are bounded, as stated above.
+- The memory port completion proof allows at most 4 write bursts in flight,
+  where the port accepts 32.
+- The version manager events proof leaves out the wrap of generations, which
+  the specification makes a host rule.
+- The fetch progress bound counts turns, not cycles.
