@@ -43,9 +43,8 @@ Three modes are used:
   cycles and proves nothing beyond it.
 
 Every proof starts from reset, with ``rst_n`` low in the first cycle and high
-after it. A run of ``make formal`` took 3 min 51 s with two proofs at a time
-on the 8-core build machine, of which the read tracker proofs took 5 min
-of proof time together.
+after it. A run of ``make formal`` takes about 4 minutes with two proofs at a
+time on the 8-core build machine.
 
 Results
 -------
@@ -68,14 +67,14 @@ Results
    * - ``ion_rob-order``
      - ``ion_rob``
      - 4 tags on 2 IDs, 16 buffer beats, 4 release entries
-     - BMC
-     - 15 cycles
+     - k-induction
+     - 2, unbounded
      - pass
    * - ``ion_rob-data``
      - ``ion_rob``
      - as above
      - BMC
-     - 14 cycles
+     - 13 cycles
      - pass
    * - ``ion_rob-return``
      - ``ion_rob``
@@ -86,8 +85,8 @@ Results
    * - ``ion_rob-tags``
      - ``ion_rob``
      - as above
-     - BMC
-     - 15 cycles
+     - k-induction
+     - 2, unbounded
      - pass
    * - ``ion_rob-progress``
      - ``ion_rob``
@@ -156,8 +155,9 @@ Read tracker and reorder buffer
 The wrapper feeds the read tracker requests that hold until taken, with reads
 of 1 to 16 beats and tokens in any mix. It models memory as a queue of reads
 per ID that returns beats in order within an ID and in any order across IDs,
-with any response code and any gap. It follows one request, chosen by the
-solver, through issue, return and release.
+with any response code and any gap. For ``data``, ``return`` and
+``progress`` it follows one request, chosen by the solver, through issue,
+return and release.
 
 .. list-table::
    :header-rows: 1
@@ -166,9 +166,10 @@ solver, through issue, return and release.
      - Properties
      - Simulation form
    * - ``order``
-     - Every released unit was issued. The followed request is released after
-       every earlier unit, with its own kind, job and bag, and its beats are
-       numbered from its own first beat.
+     - Every released unit was issued, and units leave in issue order. Each
+       carries the kind, job and bag of the oldest request not yet wholly
+       released, and the beats of a read are numbered from its own first
+       beat.
      - ``ion_rob_release_order``, ``ion_rob_release_done``, and
        ``ion_rob_release_data`` in the unit testbench
    * - ``data``
@@ -193,13 +194,18 @@ solver, through issue, return and release.
      - ``ion_rob_release_progress`` (no release gap of 4 cycles or more while
        a complete entry waits)
 
-These proofs are bounded. PDR had not converged after two to six minutes on
-any of them, and k-induction needs invariants that map the release queue, its
-read-ahead, the output register and the per-ID return counters onto the
-issue order, which have not been written. The depths are those that finish
-within the time budget of ``make formal``. A 16-beat read fills the buffer
-within the depth of ``progress``, but no run within these depths returns and
-releases more than a few reads.
+For ``order`` and ``tags`` the wrapper numbers every request it hands over
+and maps each place where a request can wait onto that numbering: the words
+of the release queue, the word being read from it, the read-ahead FIFO and
+the output register, with the tag and length of each read. With that map the
+induction step holds for any start state. The ``data``, ``return`` and
+``progress`` tasks are bounded. They would need the same kind of map for the
+data buffer, the per-ID return counters and the done flags, which has not
+been written, and PDR had not converged after two to six minutes on any of
+the read tracker tasks. Their depths are those that finish within the time
+budget of ``make formal``. A 16-beat read fills the buffer within the depth
+of ``progress``, but no run within these depths returns and releases more
+than a few reads.
 
 Version manager
 ---------------

@@ -317,20 +317,214 @@ module ion_rob_fv
     end
   end
 
+`ifdef ION_FV_QUEUE_MAP
+  // Every request taken, numbered in issue order
+  localparam int unsigned QueueDepth = Cfg.release_depth;
+  localparam int unsigned TokWidth = $bits(ion_tok_t);
+  localparam int unsigned EntryWidth = TokWidth + $clog2(Tags) + RowBeatWidth;
+
+  typedef logic [3:0] seq_t;
+
+  typedef struct packed {
+    ion_tok_kind_e       kind;
+    logic [JobWidth-1:0] job;
+    logic [7:0]          bag;
+    beat_t               beat_base;
+    beat_t               last;
+    tag_t                tag;
+  } issued_t;
+
+  issued_t issued_q   [16];
+  seq_t    write_seq_q;
+  seq_t    release_seq_q;
+  beat_t   consumed_beat_q;
+  issued_t oldest;
+  logic    oldest_read;
+  logic    unit_last;
+
+  assign oldest      = issued_q[release_seq_q];
+  assign oldest_read = (oldest.kind == TokRow);
+  assign unit_last   = !oldest_read || (consumed_beat_q == oldest.last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_seq_q    <= '0;
+      release_seq_q  <= '0;
+      consumed_beat_q <= '0;
+    end else begin
+      if (take) begin
+        write_seq_q <= write_seq_q + seq_t'(1);
+      end
+      if (rel_fire) begin
+        release_seq_q   <= release_seq_q + seq_t'(unit_last);
+        consumed_beat_q <= unit_last ? '0 : consumed_beat_q + beat_t'(1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      issued_q[write_seq_q] <= '{
+          kind: req_i.tok.kind,
+          job: req_i.tok.job,
+          bag: req_i.tok.bag[7:0],
+          beat_base: req_i.tok.beat_base,
+          last: beat_t'(req_i.beats - BeatCountWidth'(1)),
+          tag: u_dut.next_tag_q
+      };
+    end
+  end
+
+`ifdef ION_FV_TAGS
+  // Tags and beats of the reads in flight
+  logic [Tags-1:0] live_tags;
+  logic [     7:0] live_beats;
+  logic [     3:0] reads_in_flight;
+  logic [     3:0] reads_after     [16];
+
+  always_comb begin
+    live_tags       = '0;
+    live_beats      = '0;
+    reads_in_flight = '0;
+    for (int offset = 15; offset >= 0; offset--) begin
+      reads_after[offset] = 4'(reads_in_flight);
+      if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
+          && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow) begin
+        live_tags[issued_q[release_seq_q+seq_t'(offset)].tag] = 1'b1;
+        live_beats = live_beats + 8'(issued_q[release_seq_q+seq_t'(offset)].last) + 8'd1;
+        reads_in_flight = reads_in_flight + 4'd1;
+        reads_after[offset] = 4'(reads_in_flight);
+      end
+    end
+  end
+`endif
+
+  // Match a release queue word against an issued request
+  function automatic logic same_request(input logic [EntryWidth-1:0] word, input issued_t want);
+    ion_tok_t tok;
+    tok = ion_tok_t'(word[EntryWidth-1-:TokWidth]);
+    return (tok.kind == want.kind) && (tok.job == want.job) && (tok.bag[7:0] == want.bag)
+        && (tok.beat_base == want.beat_base)
+        && ((want.kind != TokRow) || (word[RowBeatWidth-1:0] == want.last))
+        && ((want.kind != TokRow) || (word[RowBeatWidth+:$clog2(
+        Tags
+    )] == want.tag));
+  endfunction
+
+  // Where each issued request sits: queue words, the word being read, the read-ahead, the output
+  logic [2:0] queued;
+  seq_t       read_seq;
+  seq_t       ahead_seq;
+  logic [1:0] ahead_count;
+  seq_t       head_seq;
+
+  assign queued      = 3'(QueueDepth) - 3'(u_dut.free_entries_q);
+  assign read_seq    = write_seq_q - seq_t'(queued);
+  assign ahead_count = 2'(u_dut.prefetch_count);
+  assign ahead_seq   = read_seq - seq_t'(u_dut.queue_data_valid_q);
+  assign head_seq    = ahead_seq - seq_t'(ahead_count);
+
+  function automatic logic [1:0] ahead_index(input logic [1:0] first, input int unsigned offset);
+    return 2'((32'(first) + offset) % 3);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!first_q);
+      assert (u_dut.free_entries_q <= 3'(QueueDepth));
+      assert (u_dut.queue_write_q == write_seq_q[1:0]);
+      assert (u_dut.queue_read_q == read_seq[1:0]);
+      assert (seq_t'(write_seq_q - release_seq_q) <= seq_t'(QueueDepth + 5));
+      assert (u_dut.prefetch_count <= 2'd3);
+      assert (32'(u_dut.prefetch_count) + 32'(u_dut.queue_data_valid_q) <= 3);
+      assert (u_dut.u_prefetch.read_pointer <= 2'd2);
+      assert (u_dut.u_prefetch.write_pointer == ahead_index(
+          u_dut.u_prefetch.read_pointer, 32'(ahead_count)
+      ));
+      for (int offset = 0; offset < QueueDepth; offset++) begin
+        if (3'(offset) < queued) begin
+          assert (same_request(
+              u_dut.u_queue.gen_flops.storage[2'(read_seq)+2'(offset)],
+              issued_q[read_seq+seq_t'(offset)]
+          ));
+        end
+      end
+      if (u_dut.queue_data_valid_q) begin
+        assert (same_request(u_dut.u_queue.rd_data, issued_q[read_seq-seq_t'(1)]));
+      end
+      for (int offset = 0; offset < 3; offset++) begin
+        if (2'(offset) < ahead_count) begin
+          assert (same_request(
+              u_dut.u_prefetch.storage[ahead_index(
+                  u_dut.u_prefetch.read_pointer, offset
+              )],
+              issued_q[head_seq+seq_t'(offset)]
+          ));
+        end
+      end
+      if (u_dut.out_valid_q) begin
+        assert (u_dut.out_tok_q.kind == oldest.kind && u_dut.out_tok_q.job == oldest.job
+                && u_dut.out_tok_q.bag[7:0] == oldest.bag
+                && u_dut.out_tok_q.beat_base == oldest.beat_base);
+        if (oldest_read) begin
+          assert (u_dut.out_beat_q == oldest.beat_base + consumed_beat_q);
+        end
+        if (unit_last) begin
+          assert (head_seq == release_seq_q + seq_t'(1) && u_dut.release_beat_q == '0);
+        end else begin
+          assert (head_seq == release_seq_q && u_dut.release_beat_q == consumed_beat_q + beat_t'(1));
+        end
+      end else begin
+        assert (head_seq == release_seq_q && u_dut.release_beat_q == consumed_beat_q);
+      end
+      if (u_dut.out_valid_q) begin
+        assert (write_seq_q != release_seq_q);
+      end
+      if ((u_dut.out_valid_q && !unit_last) || (!u_dut.out_valid_q && consumed_beat_q != '0)) begin
+        assert (ahead_count != '0);
+      end
+      if (!oldest_read || write_seq_q == release_seq_q) begin
+        assert (consumed_beat_q == '0);
+      end else begin
+        assert (consumed_beat_q <= oldest.last);
+      end
+      if (ahead_count != '0 && oldest_read && head_seq == release_seq_q) begin
+        assert (u_dut.release_beat_q <= oldest.last);
+      end
+`ifdef ION_FV_TAGS
+      if (u_dut.out_valid_q) begin
+        assert (u_dut.out_frees_q == (oldest_read && unit_last));
+        if (oldest_read) begin
+          assert (u_dut.out_tag_q == oldest.tag);
+          assert (u_dut.out_size_q == 5'(oldest.last) + 5'd1);
+        end
+      end
+      assert (tag_live_q == live_tags);
+      assert (8'(beats_live_q) == live_beats);
+      assert (reads_in_flight <= 4'(Tags));
+      for (int offset = 0; offset < 16; offset++) begin
+        if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
+            && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow) begin
+          assert (issued_q[release_seq_q+seq_t'(offset)].tag == u_dut.next_tag_q - tag_t'(reads_after[offset]));
+        end
+      end
+`endif
+    end
+  end
+`endif
+
   // Properties
   always @(posedge clk) begin
     if (rst_n) begin
 `ifdef ION_FV_ORDER
-      // Release is in issue order, each unit once
+      // Release is in issue order, each unit once, with its own fields and beat number
       if (rel_fire) begin
-        assert (units_q != '0);
-      end
-      if (trk_unit) begin
-        assert (rel_o.tok.kind == trk_tok_q.kind);
-        assert (rel_o.tok.job == trk_tok_q.job);
-        assert (rel_o.tok.bag[7:0] == trk_tok_q.bag[7:0]);
-        if (trk_read_q) begin
-          assert (rel_o.beat == trk_tok_q.beat_base + trk_sent_q);
+        assert (write_seq_q != release_seq_q);
+        assert (rel_o.tok.kind == oldest.kind);
+        assert (rel_o.tok.job == oldest.job);
+        assert (rel_o.tok.bag[7:0] == oldest.bag);
+        if (oldest_read) begin
+          assert (rel_o.beat == oldest.beat_base + consumed_beat_q);
         end
       end
 `endif
