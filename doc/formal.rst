@@ -43,7 +43,7 @@ Three modes are used:
   cycles and proves nothing beyond it.
 
 Every proof starts from reset, with ``rst_n`` low in the first cycle and high
-after it. A run of ``make formal`` takes about 4 minutes with two proofs at a
+after it. A run of ``make formal`` took 2 min 54 s with two proofs at a
 time on the 8-core build machine.
 
 Results
@@ -81,6 +81,12 @@ Results
      - as above
      - BMC
      - 12 cycles
+     - pass
+   * - ``ion_rob-return_induction`` (on request)
+     - ``ion_rob``
+     - as above
+     - k-induction
+     - 2, unbounded
      - pass
    * - ``ion_rob-tags``
      - ``ion_rob``
@@ -177,9 +183,9 @@ return and release.
        returned for that beat, and the error flag of its own read.
      - ``ion_rob_release_data`` in the unit testbench
    * - ``return``
-     - Reads leave on AR in issue order with their own address and length,
-       no ID has more than its share of reads out, and each returning beat is
-       written to the slot reserved for its own tag and beat.
+     - Reads leave on AR in issue order with their own ID, address and
+       length, no ID has more than its share of reads out, and each returning
+       beat is written to the slot reserved for its own tag and beat.
      - ``ion_rob_r_outstanding``, ``ion_rob_r_reserved``,
        ``ion_rob_r_unwritten``
    * - ``tags``
@@ -197,15 +203,24 @@ return and release.
 For ``order`` and ``tags`` the wrapper numbers every request it hands over
 and maps each place where a request can wait onto that numbering: the words
 of the release queue, the word being read from it, the read-ahead FIFO and
-the output register, with the tag and length of each read. With that map the
-induction step holds for any start state. The ``data``, ``return`` and
-``progress`` tasks are bounded. They would need the same kind of map for the
-data buffer, the per-ID return counters and the done flags, which has not
-been written, and PDR had not converged after two to six minutes on any of
-the read tracker tasks. Their depths are those that finish within the time
-budget of ``make formal``. A 16-beat read fills the buffer within the depth
-of ``progress``, but no run within these depths returns and releases more
-than a few reads.
+the output register, with the tag, length and buffer base of each read. With
+that map the induction step holds for any start state.
+
+The same map, extended to the AR register, the per-ID return counters, the
+tag table and the done flags, also proves the ``return`` properties by
+induction, as the task ``ion_rob-return_induction``. That proof took 4 min
+40 s, which is past the time budget, so ``make formal`` runs ``return`` as
+BMC and the induction runs on request::
+
+    make formal FORMAL_PROOFS=ion_rob-return_induction FORMAL_TIMEOUT=600
+
+The ``data`` and ``progress`` tasks are bounded. They would need the map to
+cover the data buffer and the release of beats against their return, which
+has not been written, and PDR had not converged after two to six minutes on
+any of the read tracker tasks. Their depths are those that finish within the
+time budget of ``make formal``. A 16-beat read fills the buffer within the
+depth of ``progress``, but no run within these depths returns and releases
+more than a few reads.
 
 Version manager
 ---------------
@@ -312,7 +327,8 @@ response to 4.
 Limits
 ------
 
-- The read tracker proofs are bounded, as stated above.
+- The read tracker's ``data`` and ``progress`` proofs are bounded, and its
+  ``return`` proof is unbounded only when run on request, as stated above.
 - The memory port completion proof allows at most 4 write bursts in flight,
   where the port accepts 32.
 - The version manager events proof leaves out the wrap of generations, which

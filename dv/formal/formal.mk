@@ -2,13 +2,16 @@
 
 # Each proof is one task of one .sby file, named <file>-<task>; a file
 # without tasks is named by itself
-FORMAL_PROOFS := \
+FORMAL_PROOFS ?= \
 	ion_fifo-depth4 ion_fifo-depth3 \
 	ion_rob-order ion_rob-data ion_rob-return ion_rob-tags ion_rob-progress \
 	ion_vermgr-hold ion_vermgr-events ion_vermgr-commit ion_vermgr-queue \
 	ion_ctrl_fetch-progress ion_ctrl_fetch-once ion_ctrl_admit \
 	ion_memport-page ion_memport-completion
 
+# The induction of the read tracker's return rules takes about 5 minutes, so it
+# runs only on request:
+#   make formal FORMAL_PROOFS=ion_rob-return_induction FORMAL_TIMEOUT=600
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_JOBS    ?= 2
 FORMAL_TIMEOUT ?= 240
@@ -37,11 +40,11 @@ formal:
 $(FORMAL_DIR)/%.result:
 	@file=`echo $* | cut -d- -f1`; task=`echo $* | cut -s -d- -f2`; \
 	start=`date +%s`; \
+	dir=$(FORMAL_DIR)/$$file$${task:+_$$task}; \
 	( cd dv/formal && timeout $(FORMAL_TIMEOUT) \
-		sby -f --prefix $(abspath $(FORMAL_DIR))/$$file $$file.sby $$task ) \
+		sby -f -d $(abspath $(FORMAL_DIR))/$$file$${task:+_$$task} $$file.sby $$task ) \
 		> $(FORMAL_DIR)/$*.log 2>&1; \
 	code=$$?; \
-	dir=$(FORMAL_DIR)/$$file$${task:+_$$task}; \
 	status=`cut -d' ' -f1 $$dir/status 2>/dev/null`; \
 	if [ $$code -eq 0 ] && [ "$$status" = PASS ]; then result=PASS; \
 	elif [ $$code -eq 124 ]; then result=TIMEOUT; \

@@ -332,6 +332,8 @@ module ion_rob_fv
     beat_t               beat_base;
     beat_t               last;
     tag_t                tag;
+    address_t            address;
+    slot_t               base;
   } issued_t;
 
   issued_t issued_q   [16];
@@ -370,17 +372,20 @@ module ion_rob_fv
           bag: req_i.tok.bag[7:0],
           beat_base: req_i.tok.beat_base,
           last: beat_t'(req_i.beats - BeatCountWidth'(1)),
-          tag: u_dut.next_tag_q
+          tag: u_dut.next_tag_q,
+          address: req_i.addr[3:0],
+          base: u_dut.write_slot_q
       };
     end
   end
 
-`ifdef ION_FV_TAGS
+`ifdef ION_FV_TAG_MAP
   // Tags and beats of the reads in flight
-  logic [Tags-1:0] live_tags;
-  logic [     7:0] live_beats;
-  logic [     3:0] reads_in_flight;
-  logic [     3:0] reads_after     [16];
+  logic  [Tags-1:0] live_tags;
+  logic  [     7:0] live_beats;
+  logic  [     3:0] reads_in_flight;
+  logic  [     3:0] reads_after     [16];
+  slot_t            beats_after     [16];
 
   always_comb begin
     live_tags       = '0;
@@ -388,12 +393,67 @@ module ion_rob_fv
     reads_in_flight = '0;
     for (int offset = 15; offset >= 0; offset--) begin
       reads_after[offset] = 4'(reads_in_flight);
+      beats_after[offset] = slot_t'(live_beats);
       if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
           && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow) begin
         live_tags[issued_q[release_seq_q+seq_t'(offset)].tag] = 1'b1;
         live_beats = live_beats + 8'(issued_q[release_seq_q+seq_t'(offset)].last) + 8'd1;
         reads_in_flight = reads_in_flight + 4'd1;
         reads_after[offset] = 4'(reads_in_flight);
+        beats_after[offset] = slot_t'(live_beats);
+      end
+    end
+  end
+`endif
+
+`ifdef ION_FV_RETURN_MAP
+  // Reads whose AR has not left
+  logic  [Tags-1:0] pending_tags;
+  slot_t            pending_beats;
+  tag_t             ar_tag_after;
+
+  assign ar_tag_after = ar_tag_q + tag_t'(1);
+
+  // Reads with beats still to return or to write
+  logic [Tags-1:0] returning_tags;
+
+  always_comb begin
+    returning_tags = '0;
+    for (int id = 0; id < Ids; id++) begin
+      for (int entry = 0; entry < ReadsPerId; entry++) begin
+        if (2'(entry) < mem_count_q[id]) begin
+          returning_tags[mem_q[id][entry].tag] = 1'b1;
+        end
+      end
+    end
+    if (u_dut.write_valid_q && u_dut.write_last_q) begin
+      returning_tags[u_dut.write_tag_q] = 1'b1;
+    end
+  end
+
+  logic    ar_index       [16];
+  issued_t pending_oldest;
+
+  always_comb begin
+    pending_tags   = '0;
+    pending_beats  = '0;
+    pending_oldest = '0;
+    for (int offset = 0; offset < 16; offset++) begin
+      ar_index[offset] = u_dut.u_ar.read_pointer
+          + 1'(32'(u_dut.u_ar.fill) - 32'(reads_after[offset]));
+      if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
+          && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow
+          && 32'(reads_after[offset]) == 32'(u_dut.u_ar.fill)) begin
+        pending_oldest = issued_q[release_seq_q+seq_t'(offset)];
+      end
+    end
+    for (int offset = 0; offset < 16; offset++) begin
+      if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
+          && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow
+          && 32'(reads_after[offset]) <= 32'(u_dut.u_ar.fill)) begin
+        pending_tags[issued_q[release_seq_q+seq_t'(offset)].tag] = 1'b1;
+        pending_beats = pending_beats + slot_t'(issued_q[release_seq_q+seq_t'(offset)].last)
+            + slot_t'(1);
       end
     end
   end
@@ -428,6 +488,8 @@ module ion_rob_fv
     return 2'((32'(first) + offset) % 3);
   endfunction
 
+  // Invariants that carry the induction step
+`ifdef ION_FV_INVARIANTS
   always @(posedge clk) begin
     if (rst_n) begin
       assert (!first_q);
@@ -491,7 +553,7 @@ module ion_rob_fv
       if (ahead_count != '0 && oldest_read && head_seq == release_seq_q) begin
         assert (u_dut.release_beat_q <= oldest.last);
       end
-`ifdef ION_FV_TAGS
+`ifdef ION_FV_TAG_MAP
       if (u_dut.out_valid_q) begin
         assert (u_dut.out_frees_q == (oldest_read && unit_last));
         if (oldest_read) begin
@@ -502,6 +564,8 @@ module ion_rob_fv
       assert (tag_live_q == live_tags);
       assert (8'(beats_live_q) == live_beats);
       assert (reads_in_flight <= 4'(Tags));
+      assert (32'(u_dut.free_tags_q) + 32'(reads_in_flight) == Tags);
+      assert (32'(u_dut.free_beats_q) + 32'(live_beats) == Beats);
       for (int offset = 0; offset < 16; offset++) begin
         if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
             && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow) begin
@@ -509,8 +573,75 @@ module ion_rob_fv
         end
       end
 `endif
+`ifdef ION_FV_RETURN_MAP
+      assert (u_dut.u_ar.fill <= 2'd2);
+      assert (u_dut.u_ar.write_pointer == u_dut.u_ar.read_pointer + 1'(u_dut.u_ar.fill));
+      assert (reads_q == 3'(u_dut.u_ar.fill));
+      assert (4'(u_dut.u_ar.fill) <= reads_in_flight);
+      assert (ar_tag_q == u_dut.next_tag_q - tag_t'(u_dut.u_ar.fill));
+      assert (ar_slot_q == u_dut.write_slot_q - pending_beats);
+      for (int offset = 0; offset < 16; offset++) begin
+        if (seq_t'(offset) < seq_t'(write_seq_q - release_seq_q)
+            && issued_q[release_seq_q+seq_t'(offset)].kind == TokRow) begin
+          assert (u_dut.tag_base_q[issued_q[release_seq_q+seq_t'(offset)].tag]
+                  == issued_q[release_seq_q+seq_t'(offset)].base);
+          assert (issued_q[release_seq_q+seq_t'(offset)].base
+                  == u_dut.write_slot_q - beats_after[offset]);
+          assert (u_dut.tag_done_q[issued_q[release_seq_q+seq_t'(offset)].tag]
+                  == !(pending_tags[issued_q[release_seq_q+seq_t'(offset)].tag]
+                       || returning_tags[issued_q[release_seq_q+seq_t'(offset)].tag]));
+          assert (u_dut.tag_last_beat_q[issued_q[release_seq_q+seq_t'(offset)].tag]
+                  == issued_q[release_seq_q+seq_t'(offset)].last);
+          if (32'(reads_after[offset]) <= 32'(u_dut.u_ar.fill)) begin
+            assert (u_dut.u_ar.storage[ar_index[offset]].id
+                    == IdWidth'(issued_q[release_seq_q+seq_t'(offset)].tag[0]));
+            assert (u_dut.u_ar.storage[ar_index[offset]].len
+                    == 8'(issued_q[release_seq_q+seq_t'(offset)].last));
+            assert (u_dut.u_ar.storage[ar_index[offset]].addr[3:0]
+                    == issued_q[release_seq_q+seq_t'(offset)].address);
+          end
+        end
+      end
+      if (oldest_read && write_seq_q != release_seq_q
+          && (u_dut.out_valid_q || consumed_beat_q != '0)) begin
+        assert (u_dut.tag_done_q[oldest.tag]);
+      end
+      if (u_dut.write_valid_q && u_dut.write_last_q) begin
+        assert (live_tags[u_dut.write_tag_q] && !pending_tags[u_dut.write_tag_q]);
+        for (int id = 0; id < Ids; id++) begin
+          for (int entry = 0; entry < ReadsPerId; entry++) begin
+            if (2'(entry) < mem_count_q[id]) begin
+              assert (mem_q[id][entry].tag != u_dut.write_tag_q);
+            end
+          end
+        end
+      end
+      for (int id = 0; id < Ids; id++) begin
+        assert (mem_count_q[id] <= 2'(ReadsPerId));
+        assert (mem_beat_q[id] == u_dut.beat_q[id]);
+        assert (u_dut.lane_q[id] + 1'(mem_count_q[id])
+                == ((ar_tag_q[0] == 1'(id)) ? ar_tag_q[1] : ar_tag_after[1]));
+        if (mem_count_q[id] == '0) begin
+          assert (mem_beat_q[id] == '0);
+        end else begin
+          assert (mem_beat_q[id] <= mem_q[id][0].last);
+        end
+        for (int entry = 0; entry < ReadsPerId; entry++) begin
+          if (2'(entry) < mem_count_q[id]) begin
+            assert (mem_q[id][entry].tag == {u_dut.lane_q[id] + 1'(entry), 1'(id)});
+            assert (mem_q[id][entry].base == u_dut.tag_base_q[mem_q[id][entry].tag]);
+            assert (mem_q[id][entry].last == u_dut.tag_last_beat_q[mem_q[id][entry].tag]);
+            assert (live_tags[mem_q[id][entry].tag] && !pending_tags[mem_q[id][entry].tag]);
+            for (int other = 0; other < entry; other++) begin
+              assert (mem_q[id][other].tag != mem_q[id][entry].tag);
+            end
+          end
+        end
+      end
+`endif
     end
   end
+`endif
 `endif
 
   // Properties
@@ -542,15 +673,13 @@ module ion_rob_fv
 `endif
 
 `ifdef ION_FV_RETURN
-      // Reads leave in issue order with their own address and length
+      // Reads leave in issue order with their own address and length, within each ID's share
       if (ar_fire) begin
         assert (reads_q != '0);
-        assert (row_ar_o.id < IdWidth'(Ids));
+        assert (row_ar_o.id == IdWidth'(pending_oldest.tag[0]));
+        assert (row_ar_o.addr[3:0] == pending_oldest.address);
+        assert (row_ar_o.len == 8'(pending_oldest.last));
         assert (mem_count_q[ar_id] < 2'(ReadsPerId));
-      end
-      if (trk_ar) begin
-        assert (row_ar_o.addr[3:0] == trk_address_q);
-        assert (row_ar_o.len == 8'(trk_last_q));
       end
 
       // Returning beats land in their own tag's slots
