@@ -1,8 +1,9 @@
 Formal proofs
 =============
 
-SymbiYosys proves the ordering, ownership and progress rules of five units of
-Ionia-EMB on their RTL at reduced sizes. Each proof is a wrapper in
+SymbiYosys proves the ordering, ownership and progress rules of the read
+tracker, the version manager, the control unit, the memory port and the
+shared FIFO of Ionia-EMB on their RTL at reduced sizes. Each proof is a wrapper in
 ``dv/formal`` that instantiates one unit with a reduced value of the
 configuration struct ``ion_cfg_t``, drives its inputs by the rules of the
 units around it, keeps the shadow state that a property needs, and states
@@ -209,7 +210,7 @@ that map the induction step holds for any start state.
 The same map, extended to the AR register, the per-ID return counters, the
 tag table and the done flags, also proves the ``return`` properties by
 induction, as the task ``ion_rob-return_induction``. That proof took 4 min
-40 s, which is past the time budget, so ``make formal`` runs ``return`` as
+25 s, which is past the time budget, so ``make formal`` runs ``return`` as
 BMC and the induction runs on request::
 
     make formal FORMAL_PROOFS=ion_rob-return_induction FORMAL_TIMEOUT=600
@@ -329,6 +330,9 @@ Limits
 
 - The read tracker's ``data`` and ``progress`` proofs are bounded, and its
   ``return`` proof is unbounded only when run on request, as stated above.
+- The read tracker is proved with 4 tags on 2 IDs and 16 buffer beats, the
+  smallest buffer that holds one 16-beat read. Larger sizes (8 tags on 4 IDs,
+  32 beats) left the bounded tasks at about 11 cycles within the budget.
 - The memory port completion proof allows at most 4 write bursts in flight,
   where the port accepts 32.
 - The version manager events proof leaves out the wrap of generations, which
