@@ -107,6 +107,10 @@ aligned and the weight array 2-byte aligned. The engine reads whole aligned
 32-byte beats that contain the entries it needs, and never reads past the beat
 that holds the last entry that the index count allows.
 
+The engine reads the index entries of every bag, and in weighted-sum mode its
+weight entries too. This includes a bag of more than 4,096 rows, although none
+of that bag's rows is read. In sum and max mode no weight entry is read.
+
 Output rows
 ~~~~~~~~~~~
 
@@ -820,7 +824,8 @@ Errors
    * - index at or past the table's row count
      - no read for that row, the bag is poisoned, ``index_range``
    * - bag of more than 4,096 rows
-     - none of its rows is read, the bag is poisoned, ``bag_too_long``
+     - its index and weight entries are read but none of its rows is, the bag
+       is poisoned, ``bag_too_long``
    * - ``offsets[b+1] < offsets[b]``, or ``offsets[b+1] - offsets[0]`` past
        ``num_indices``
      - bags ``b`` and later are not read or written, ``bad_offsets``
@@ -848,6 +853,17 @@ job's ``first_bad_bag`` is the lowest poisoned bag. A discarded bag writes
 nothing and adds nothing to the completion record. The status bits of a job are
 the union of the conditions that it met. No error stops the engine or another
 ring's jobs.
+
+A failed index or weight beat among the entries of a bag of more than 4,096
+rows is a metadata read error like any other, because those entries are read
+as well. If the first entry that the failed beat holds lies in the long bag,
+the long bag is the bag in progress and is discarded. It adds nothing to the
+completion record, so it sets no ``bag_too_long`` and ``first_bad_bag`` does
+not count it. Later bags are not written, and the job completes with
+``meta_read_err``. If that entry lies in a later bag, the long bag has
+already ended. It is written as a poisoned bag with ``bag_too_long``, and the
+later bag is discarded. A weight beat can fail only in weighted-sum mode,
+because no weight is read in sum or max mode.
 
 Requests that meet
 ------------------
