@@ -503,6 +503,19 @@ package ion_ref_pkg;
           x.bag_cond[b][StBagTooLong] = 1;
           x.bag_index[b] = new[0];
           x.bag_weight[b] = new[0];
+
+          // Fetch the entries of the long bag, one lookup per beat, but read no rows
+          for (int unsigned i = 0; i < n && !discard; i++) begin
+            addr_t index_at;
+            addr_t weight_at;
+            index_at = d.index_addr + 4 * (lo + i);
+            weight_at = d.weight_addr + 2 * (lo + i);
+            if ((i == 0 || index_at[4:0] == 0) && errs.lookup(KindMeta, index_at) != 0) discard = 1;
+            if (d.mode == 1 && (i == 0 || weight_at[4:0] == 0) &&
+                errs.lookup(KindMeta, weight_at) != 0) begin
+              discard = 1;
+            end
+          end
         end else begin
           x.bag_index[b] = new[n];
           x.bag_weight[b] = new[n];

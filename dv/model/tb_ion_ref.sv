@@ -41,7 +41,8 @@ module tb_ion_ref;
   // Build a small job in memory and evaluate it
   function automatic ion_job_expect run_job(ion_mem mem, ion_err_map errs, ion_version v,
                                             int mode, logic [31:0] offsets[$],
-                                            logic [31:0] indices[$], int unsigned num_indices);
+                                            logic [31:0] indices[$], int unsigned num_indices,
+                                            addr_t weight_addr = 48'h3000);
     ion_job_desc d;
     d = new();
     d.table_id = v.table_id;
@@ -50,7 +51,7 @@ module tb_ion_ref;
     d.num_bags = offsets.size() - 1;
     d.offsets_addr = 48'h1000;
     d.index_addr = 48'h2000;
-    d.weight_addr = 48'h3000;
+    d.weight_addr = weight_addr;
     d.out_addr = 48'h10_0000;
     d.out_stride = 4 * v.dim;
     d.num_indices = num_indices;
@@ -71,6 +72,7 @@ module tb_ion_ref;
     ion_version v;
     ion_job_expect x;
     logic [31:0] row_value;
+    logic [31:0] long_indices[$];
 
     model = new();
 
@@ -167,6 +169,41 @@ module tb_ion_ref;
     x = run_job(mem, errs, v, 0, '{32'd0, 32'd1}, '{0}, 1);
     expect_word("descriptor read error", x.status, 32'h20);
     expect_word("descriptor read error cookie", x.cookie, 0);
+    errs.clear();
+
+    // Check metadata errors among the entries of bags of more than 4,096 rows
+    for (int i = 0; i < 4120; i++) long_indices.push_back(0);
+    errs.add(KindMeta, 48'h2000 + 4 * 2000, 48'h2000 + 4 * 2000 + 32, 2'b10);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4100}, long_indices, 4100, 48'h8000);
+    expect_word("index error in a long bag", x.status, 32'h10);
+    expect_word("long bag with an index error is discarded", x.written[0], 0);
+    expect_word("discarded long bag is no bad bag", x.first_bad_bag, 32'hFFFF_FFFF);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd10, 32'd4110, 32'd4120}, long_indices, 4120,
+                48'h8000);
+    expect_word("index error in a long middle bag", x.status, 32'h10);
+    expect_word("bags around a failed long bag", {x.written[2], x.written[1], x.written[0]}, 1);
+    errs.clear();
+
+    errs.add(KindMeta, 48'h2000 + 4 * 4104, 48'h2000 + 4 * 4104 + 32, 2'b11);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4100, 32'd4110}, long_indices, 4110, 48'h8000);
+    expect_word("index error after a long bag", x.status, 32'h12);
+    expect_word("long bag before the error is poisoned", x.first_bad_bag, 0);
+    expect_word("bag after a long bag is discarded", {x.written[1], x.written[0]}, 1);
+    errs.clear();
+
+    errs.add(KindMeta, 48'h2000 + 4 * 4096, 48'h2000 + 4 * 4096 + 32, 2'b11);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4100, 32'd4110}, long_indices, 4110, 48'h8000);
+    expect_word("failed beat that a long bag and the next share", x.status, 32'h10);
+    expect_word("shared beat discards the long bag", {x.written[1], x.written[0]}, 0);
+    errs.clear();
+
+    errs.add(KindMeta, 48'h8000 + 2 * 2000, 48'h8000 + 2 * 2000 + 32, 2'b10);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4100}, long_indices, 4100, 48'h8000);
+    expect_word("weights are not read in sum mode", x.status, 32'h2);
+    expect_word("long bag in sum mode is poisoned", x.data[0][0], CanonNan);
+    x = run_job(mem, errs, v, 1, '{32'd0, 32'd4100}, long_indices, 4100, 48'h8000);
+    expect_word("weight error in a long weighted bag", x.status, 32'h10);
+    expect_word("long weighted bag is discarded", x.written[0], 0);
     errs.clear();
 
     v.valid = 0;
