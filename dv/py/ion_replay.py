@@ -23,8 +23,7 @@ CANON_NAN_BF16 = 0x7FC0
 SIGN_BIT = 0x80000000
 MAGNITUDE_MASK = 0x7FFFFFFF
 
-# Status bits that may poison a bag whose rows all lie in range
-ST_BAG_TOO_LONG = 1 << 1
+# Completion status bits the replay looks at
 ST_ROW_READ_ERR = 1 << 3
 ST_ABORTED = 1 << 7
 
@@ -421,7 +420,7 @@ class Dump:
             reason = "bag too long"
         elif any(row >= num_rows for row, _ in bag.entries):
             reason = "index out of range"
-        elif bag.poisoned and job.status & (ST_ROW_READ_ERR | ST_BAG_TOO_LONG):
+        elif bag.poisoned and job.status & ST_ROW_READ_ERR:
             reason = "poisoned in the dump"
         if reason is not None:
             return dim, None, None, reason

@@ -1123,6 +1123,7 @@ package ion_tb_pkg;
     //   row <table> <gen> <row> <D bf16 words in hex, element 0 first>
     //   job <ring> <index> <table> <gen> <mode> <fmt> <num_bags> <status> <first_bad_bag>
     //   bag <ring> <index> <bag> <written> <poisoned> <rows> then one "<row> <weight>" pair per row
+    //   length <ring> <index> <bag> <rows> (a bag of more than 4,096 rows, whose rows are not listed)
     //   out <ring> <index> <bag> <D output words in hex, as written by the design>
     //   model <ring> <index> <bag> <D output words in hex, as the model expects>
     //   reset (the versions and rows above it no longer apply)
@@ -1143,6 +1144,11 @@ package ion_tb_pkg;
           line = {line, $sformatf(" %0d %04h", x.bag_index[b][i], x.bag_weight[b][i])};
         end
         $fwrite(dump_fd, "%s\n", line);
+
+        // Give the length of a bag too long to list its rows
+        if (x.bag_rows[b] > x.bag_index[b].size()) begin
+          $fwrite(dump_fd, "length %0d %0d %0d %0d\n", rec.ring, rec.index, b, x.bag_rows[b]);
+        end
         if (x.written[b] && rec.out_beats.exists({b, 8'd0})) begin
           string out_line;
           string model_line;
