@@ -9,7 +9,8 @@ TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
 TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
 TESTS += top-reset-ready
-TESTS += top-traffic-1 top-traffic-2 top-traffic-util top-long-bag-follow
+TESTS += top-traffic-1 top-traffic-2 top-traffic-139 top-traffic-util
+TESTS += top-long-bag-follow top-long-bag-meta-err
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -111,11 +112,10 @@ top-traffic-util:
 top-long-bag-follow:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,97,$(TOP_OUT)/long-bag-follow,+test=long_bag_follow +seed=97 +out=$(TOP_OUT)/long-bag-follow)
 
-# Known failures, kept out of TESTS: an index read error inside a bag of more than 4,096 rows
-# fails the job with meta_read_err, where the model skips that bag's indices and poisons it
 top-traffic-139:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,139,$(TOP_OUT)/traffic-139,+test=traffic +seed=139 +out=$(TOP_OUT)/traffic-139 $(TRAFFIC_ARGS),ion_top)
 
+# Index read errors inside bags of more than 4,096 rows
 top-long-bag-meta-err:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/long-bag-meta-err,+test=long_bag_meta_err +seed=89 +out=$(TOP_OUT)/long-bag-meta-err)
 
