@@ -14,7 +14,8 @@ TOP_DUMP_RUNS := smoke:smoke random-1:random random-2:random random-clean:random
 	invalid-behind-long:invalid_behind_long abort-commit:abort_commit desc-err:desc_err \
 	write-errs:write_errs reset-outstanding:reset_outstanding reset-mid:reset_mid \
 	traffic-1:traffic traffic-2:traffic traffic-util:traffic_util long-bag-follow:long_bag_follow \
-	traffic-139:traffic long-bag-meta-err:long_bag_meta_err
+	traffic-139:traffic long-bag-meta-err:long_bag_meta_err \
+	long-bag-meta-cases:long_bag_meta_cases
 
 # The cancelling stimulus, once the testbench has a test that loads it
 ifneq ($(filter top-stim,$(TESTS)),)

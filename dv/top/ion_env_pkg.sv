@@ -2001,6 +2001,7 @@ package ion_env_pkg;
         "traffic_util": test_traffic_util();
         "long_bag_meta_err": test_long_bag_meta_err();
         "long_bag_follow": test_long_bag_follow();
+        "long_bag_meta_cases": test_long_bag_meta_cases();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

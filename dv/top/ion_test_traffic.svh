@@ -1059,3 +1059,67 @@
       wait_done();
       sb.final_checks(1);
     endtask
+
+    // Metadata errors after, across and among the weights of bags of more than 4,096 rows
+    task test_long_bag_meta_cases();
+      ion_version v;
+      logic [63:0] mask;
+      int unsigned shapes[6][$];
+      int unsigned modes[6];
+      bit on_weight[6];
+      int unsigned at_entry[6];
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 3, 1);
+      v = make_version(46, 64, 3000, 128);
+      stage(v);
+      mask = 0;
+      mask[46] = 1;
+      commit(mask);
+      start_service();
+      shapes[0] = '{MaxBag + 4, 10};
+      modes[0] = 0; on_weight[0] = 0; at_entry[0] = MaxBag + 12;
+      shapes[1] = '{MaxBag + 4, 10};
+      modes[1] = 0; on_weight[1] = 0; at_entry[1] = MaxBag + 4;
+      shapes[2] = '{MaxBag + 4, 10};
+      modes[2] = 1; on_weight[2] = 1; at_entry[2] = 2000;
+      shapes[3] = '{MaxBag + 4, 10};
+      modes[3] = 0; on_weight[3] = 1; at_entry[3] = 2000;
+      shapes[4] = '{MaxBag + 4, 10};
+      modes[4] = 2; on_weight[4] = 1; at_entry[4] = 2000;
+      shapes[5] = '{10, MaxBag + 4, 40};
+      modes[5] = 1; on_weight[5] = 1; at_entry[5] = MaxBag + 49;
+      foreach (shapes[n]) begin
+        ion_job_stim js;
+        ion_job_desc d;
+        int unsigned total;
+        addr_t a;
+        js = fixed_job_stim(v.rows, modes[n], 0, shapes[n].size(), 1);
+        total = 0;
+        for (int b = 0; b < shapes[n].size(); b++) begin
+          js.bag_rows[b] = shapes[n][b];
+          js.offsets[b+1] = js.offsets[b] + shapes[n][b];
+          total += shapes[n][b];
+        end
+        js.num_indices = total;
+        js.indices = new[total];
+        js.weights = new[total];
+        foreach (js.indices[i]) begin
+          js.indices[i] = rng.range(0, v.rows - 1);
+          js.weights[i] = {rng.range(0, 1) == 1, 8'(rng.range(118, 132)), 7'(rng.next())};
+        end
+        d = place_job(js, 46, 64);
+        a = on_weight[n] ? d.weight_addr + 2 * at_entry[n] : d.index_addr + 4 * at_entry[n];
+        errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32, RespSlvErr);
+        $display("ring 0 index %0d: mode %0d, %0d bags, %s error on the beat of entry %0d at 0x%012h",
+                 n, modes[n], shapes[n].size(), on_weight[n] ? "weight" : "index", at_entry[n], a);
+        post(0, d);
+      end
+      wait_done();
+      sb.final_checks(1);
+      for (int j = 0; j < 6; j++) begin
+        $display("ring 0 index %0d: status 0x%03h first_bad_bag 0x%08h, %0d output beats",
+                 j, sb.by_ring[0][j].record[0], sb.by_ring[0][j].record[1],
+                 sb.by_ring[0][j].out_beats.size());
+      end
+    endtask

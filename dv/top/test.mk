@@ -10,7 +10,7 @@ TESTS += top-errors top-abort top-util top-cancel
 TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
 TESTS += top-reset-ready
 TESTS += top-traffic-1 top-traffic-2 top-traffic-139 top-traffic-util
-TESTS += top-long-bag-follow top-long-bag-meta-err
+TESTS += top-long-bag-follow top-long-bag-meta-err top-long-bag-meta-cases
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -118,6 +118,10 @@ top-traffic-139:
 # Index read errors inside bags of more than 4,096 rows
 top-long-bag-meta-err:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/long-bag-meta-err,+test=long_bag_meta_err +seed=89 +out=$(TOP_OUT)/long-bag-meta-err)
+
+# Metadata read errors after, across and among the weights of bags of more than 4,096 rows
+top-long-bag-meta-cases:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,101,$(TOP_OUT)/long-bag-meta-cases,+test=long_bag_meta_cases +seed=101 +out=$(TOP_OUT)/long-bag-meta-cases)
 
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
