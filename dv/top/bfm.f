@@ -1,6 +1,7 @@
 rtl/ion_pkg.sv
 dv/model/ion_fp_dpi_pkg.sv
 dv/model/ion_ref_pkg.sv
+dv/top/ion_cov_pkg.sv
 dv/top/ion_tb_if.sv
 dv/top/ion_tb_pkg.sv
 dv/top/tb_ion_bfm.sv

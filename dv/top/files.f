@@ -1,8 +1,10 @@
 -f rtl/ion_s.f
 dv/model/ion_fp_dpi_pkg.sv
 dv/model/ion_ref_pkg.sv
+dv/top/ion_cov_pkg.sv
 dv/top/ion_tb_if.sv
 dv/top/ion_tb_pkg.sv
 dv/top/ion_env_pkg.sv
+dv/top/ion_cov.sv
 dv/top/tb_ion_top.sv
 dv/model/ion_fp.c

@@ -417,6 +417,7 @@ package ion_env_pkg;
       drv.poll(RegCommitStatus, 1, 0, 200000, data);
       commit_pending = 0;
       applied = !data[0];
+      sb.cov.commit_applied(job_streaming(mask));
       for (int t = 0; t < 64; t++) begin
         if (mask[t] && pending_version[t] != null) begin
           drv.write(RegTableSelect, t);
@@ -431,6 +432,15 @@ package ion_env_pkg;
       end
       if (applied) commits_applied++;
     endtask
+
+    // A job of a masked table has written a bag and is not complete
+    function bit job_streaming(logic [63:0] mask);
+      foreach (sb.jobs[k]) begin
+        if (!sb.jobs[k].done && sb.jobs[k].out_beats.size() != 0 &&
+            mask[sb.jobs[k].cand[0].desc.table_id]) return 1;
+      end
+      return 0;
+    endfunction
 
     // Candidate versions of a job posted now
     function void candidates(int table_id, ref ion_version cands[$]);

@@ -4,6 +4,7 @@ package ion_tb_pkg;
 
   import ion_pkg::*;
   import ion_ref_pkg::*;
+  import ion_cov_pkg::*;
 
   // Check counts shared by every component
   class ion_log;
@@ -367,6 +368,7 @@ package ion_tb_pkg;
           drive.r.id = r_cur.id;
           drive.r.last = (r_cur.sent == r_cur.len);
           drive.r.resp = errs.lookup(r_cur.kind, a);
+          if (drive.r.resp != RespOkay && sb != null) sb.cov.read_error(r_cur.kind, a, drive.r.resp);
           drive.r.data = mem.read_beat(a);
           if (r_cur.kind == KindRow) begin
             reg_now = find_region(a);
@@ -570,6 +572,7 @@ package ion_tb_pkg;
     ion_ref_model model;
     ion_mem mem;
     ion_axi_mem axi;
+    ion_job_cov cov;
 
     ion_job_rec jobs[int];
     ion_job_rec by_ring[8][int unsigned];
@@ -614,6 +617,7 @@ package ion_tb_pkg;
       this.sys = sys;
       this.mem = mem;
       model = new();
+      cov = new(mem);
       dump_fd = 0;
     endfunction
 
@@ -697,6 +701,7 @@ package ion_tb_pkg;
       end
       jobs[rec.key] = rec;
       by_ring[ring][index] = rec;
+      cov.note_job(rec.cand[0].desc);
       return rec;
     endfunction
 
@@ -850,6 +855,7 @@ package ion_tb_pkg;
     endfunction
 
     function void note_b(ion_write wr);
+      if (wr.resp != RespOkay) cov.write_error(!out_map.exists(wr.addr), wr.resp);
       if (out_map.exists(wr.addr)) begin
         ion_job_rec rec;
         rec = jobs[out_map[wr.addr].job_key];
@@ -929,6 +935,7 @@ package ion_tb_pkg;
       end else begin
         ion_log::checks++;
         rec.chosen = rec.cand[accepted];
+        cov.job_done(rec.chosen, status);
       end
       count_reads(rec, status);
       bags_checked += bags_written(rec, rec.chosen) == 32'hFFFF_FFFF ? 0 : bags_written(rec, rec.chosen);

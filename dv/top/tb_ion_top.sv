@@ -28,6 +28,16 @@ module tb_ion_top;
     .irq_o(reg_if.irq)
   );
 
+  ion_cov cov (
+    .clk(clk),
+    .rst_n(sys.rst_n),
+    .mem_req(mem_if.req),
+    .mem_rsp(mem_if.rsp),
+    .reg_req(reg_if.req),
+    .reg_rsp(reg_if.rsp),
+    .irq(reg_if.irq)
+  );
+
   // Clock and cycle count
   initial begin
     clk = 0;
@@ -53,6 +63,8 @@ module tb_ion_top;
   // design starts from random values
   initial begin
     sys.rst_n = 1;
+    sys.cycle = 0;
+    env_built = 0;
     reg_if.req = '0;
     mem_if.rsp = '0;
     env = new(sys, mem_if, reg_if);
