@@ -1936,6 +1936,278 @@ package ion_env_pkg;
     endtask
 
     // Run the test named on the command line
+    // Stimulus of a job whose bags read listed rows, bags separated by -1, all with one weight
+    function ion_job_stim listed_job_stim(int unsigned table_rows, int unsigned mode,
+                                          int unsigned fmt, int rows[$], logic [15:0] weight);
+      ion_job_stim js;
+      int unsigned bags;
+      int unsigned n;
+      bags = 1;
+      foreach (rows[i]) if (rows[i] < 0) bags++;
+      js = fixed_job_stim(table_rows, mode, fmt, bags, 1);
+      js.num_indices = rows.size() - (bags - 1);
+      js.indices = new[js.num_indices];
+      js.weights = new[js.num_indices];
+      js.bag_rows[0] = 0;
+      n = 0;
+      bags = 0;
+      foreach (rows[i]) begin
+        if (rows[i] < 0) begin
+          js.offsets[bags+1] = js.offsets[bags] + js.bag_rows[bags];
+          bags++;
+          js.bag_rows[bags] = 0;
+        end else begin
+          js.indices[n] = rows[i];
+          js.weights[n] = weight;
+          js.bag_rows[bags]++;
+          n++;
+        end
+      end
+      js.offsets[bags+1] = js.offsets[bags] + js.bag_rows[bags];
+      return js;
+    endfunction
+
+    // Non-finite and overflowing inputs in every mode and format, and bfloat16 rounding ties
+    task test_nonfinite();
+      ion_version v;
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      logic [15:0] special[9];
+      int bags[$];
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 3, 1);
+      setup_ring(1, 3, 1);
+
+      // Rows 0 to 8 hold one value in every element: a NaN, +inf, -inf, the largest finite
+      // values of both signs, 1.0, 2^-8, 1 + 2^-7 and the smallest subnormal
+      special = '{16'h7FC1, 16'h7F80, 16'hFF80, 16'h7F7F, 16'hFF7F, 16'h3F80, 16'h3B80, 16'h3F81,
+                  16'h0001};
+      v = make_version(9, 64, 64, 128);
+      foreach (special[r]) begin
+        for (int k = 0; k < 4; k++) mem.write_beat(v.base + r * 128 + k * 32, {16{special[r]}});
+      end
+      stage(v);
+      mask = 0;
+      mask[9] = 1;
+      commit(mask);
+      sb.dump_version(v);
+      start_service();
+
+      // A NaN; a lone infinity; both infinities; two maxima in one partial; two maxima in the
+      // two leaves of a node, of each sign; 1 + 2^-8 and 1 + 2^-7 + 2^-8, which are bfloat16
+      // ties; subnormals
+      bags = '{0, 9, 10, -1, 1, 9, 1, 10, -1, 1, 2, 9, -1, 3, 9, 10, 11, 12, 13, 14, 15, 3, -1,
+               3, 3, -1, 4, 4, -1, 5, 6, -1, 7, 6, -1, 8, 8, 9};
+      for (int mode = 0; mode < 3; mode++) begin
+        for (int fmt = 0; fmt < 2; fmt++) begin
+          js = listed_job_stim(v.rows, mode, fmt, bags, 16'h3F80);
+          d = place_job(js, 9, 64);
+          post(mode % 2, d);
+        end
+      end
+
+      // Products that overflow from finite inputs
+      bags = '{3, 9, -1, 4, 10, 11};
+      js = listed_job_stim(v.rows, 1, 0, bags, 16'h4000);
+      d = place_job(js, 9, 64);
+      post(0, d);
+      wait_done();
+      sb.final_checks(1);
+    endtask
+
+    // Every bag size class on tables of 64, 128, 192 and 256 dimensions, in every mode
+    task test_shapes();
+      ion_version tabs[$];
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      int unsigned sizes[7] = '{0, 1, 5, 8, 9, 40, 300};
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 4, 2);
+      setup_ring(5, 4, 1);
+      mask = 0;
+      for (int i = 0; i < 4; i++) begin
+        ion_version v;
+        v = make_version(30 + i, 64 * (i + 1), 700, 128 * (i + 1) + 32 * (i % 2));
+        stage(v);
+        mask[30+i] = 1;
+        tabs.push_back(v);
+      end
+      commit(mask);
+      start_service();
+      foreach (tabs[i]) begin
+        for (int mode = 0; mode < 3; mode++) begin
+          js = fixed_job_stim(tabs[i].rows, mode, (mode + i) % 2, 7, 0);
+          foreach (sizes[b]) js.bag_rows[b] = sizes[b];
+
+          // Keep one bag at the largest size on the smallest table
+          if (i == 0 && mode == 1) js.bag_rows[6] = MaxBag;
+          foreach (sizes[b]) js.offsets[b+1] = js.offsets[b] + js.bag_rows[b];
+          js.num_indices = js.offsets[7] - js.offsets[0];
+          js.indices = new[js.num_indices];
+          js.weights = new[js.num_indices];
+          foreach (js.indices[n]) begin
+            js.indices[n] = rng.range(0, tabs[i].rows - 1);
+            js.weights[n] = {rng.range(0, 1) == 1, 8'(rng.range(118, 132)), 7'(rng.next())};
+          end
+          d = place_job(js, tabs[i].table_id, tabs[i].dim);
+          post((mode == 1) ? 5 : 0, d);
+        end
+      end
+      wait_done();
+      sb.final_checks(1);
+    endtask
+
+    // SLVERR and DECERR on every kind of read and write
+    task test_error_kinds();
+      ion_version v;
+      ion_job_stim js;
+      ion_job_desc d;
+      logic [63:0] mask;
+      expect_halts = 1;
+      irq_enable = 32'h03FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      for (int r = 0; r < 2; r++) setup_ring(r, 4, 1);
+      v = make_version(17, 64, 200, 128);
+      stage(v);
+      mask = 0;
+      mask[17] = 1;
+      commit(mask);
+      start_service();
+
+      // Place every error before any job is posted, because the model reads the error map at
+      // posting; rows 100 and up are read only by the jobs given row errors
+      for (int k = 0; k < 2; k++) begin
+        logic [1:0] code;
+        code = k ? RespDecErr : RespSlvErr;
+        errs.add(KindDesc, ring_desc[k] + 64, ring_desc[k] + 128, code);
+        errs.add(KindWrite, ring_cpl[k] + 6 * 32, ring_cpl[k] + 7 * 32, code);
+        errs.add(KindRow, v.base + (100 + k) * 128 + 32, v.base + (100 + k) * 128 + 64, code);
+      end
+      for (int k = 0; k < 2; k++) begin
+        logic [1:0] code;
+        code = k ? RespDecErr : RespSlvErr;
+        for (int n = 0; n < 8; n++) begin
+          addr_t a;
+          js = fixed_job_stim(v.rows, (n == 4) ? 1 : 0, n % 2, 3, 5);
+          foreach (js.indices[i]) js.indices[i] = rng.range(0, 99);
+          if (n == 5) js.indices[7] = 100 + k;
+          d = place_job(js, v.table_id, v.dim);
+          case (n)
+            2: a = d.offsets_addr + 4 * 2;
+            3: a = d.index_addr + 4 * 6;
+            4: a = d.weight_addr + 2 * 6;
+            default: a = '0;
+          endcase
+          if (a != 0) errs.add(KindMeta, {a[47:5], 5'b0}, {a[47:5], 5'b0} + 32, code);
+          if (n == 7) begin
+            errs.add(KindWrite, d.out_addr + d.out_stride, d.out_addr + d.out_stride + 32, code);
+          end
+          post(k, d);
+        end
+      end
+      wait_done();
+      sb.final_checks(1);
+      for (int k = 0; k < 2; k++) begin
+        ion_log::check(halt_status[k][3] && halt_status[k][4], $sformatf(
+                       "ring %0d halt status 0x%08h, expected both read and write error bits", k,
+                       halt_status[k]));
+      end
+    endtask
+
+    // Refused register writes, a commit that waits for event queue room, and empty pops
+    task test_reg_events();
+      ion_version v;
+      logic [63:0] mask;
+      logic [31:0] data;
+      logic [31:0] head;
+      logic [1:0] resp;
+      int unsigned waited;
+      expect_error_causes = 1;
+
+      // An address that holds no register
+      drv.read_resp(16'h0018, data, resp);
+      ion_log::check(resp == RespSlvErr && data == 0, $sformatf(
+                     "read of 0x0018 answered %0d with 0x%08h", resp, data));
+      drv.write_resp(16'h0018, 32'hFFFF_FFFF, 4'hF, resp);
+      ion_log::check(resp == RespSlvErr, $sformatf("write of 0x0018 answered %0d", resp));
+
+      // A malformed staging write
+      drv.write(RegStageBaseLo, 32'h1000);
+      drv.write(RegStageBaseHi, 32'h0);
+      drv.write(RegStageRows, 16);
+      drv.write(RegStageStride, 256);
+      drv.write(RegStageDim, 32'h0001_0048);
+      drv.write(RegStageTable, 12);
+      drv.write(RegStageWrite, 1);
+      drv.read(RegError, data);
+      ion_log::check(data == 32'h2, $sformatf(
+                     "ERROR reads 0x%08h after a malformed staging write", data));
+      drv.write(RegError, data);
+      drv.write(RegTableSelect, 12);
+      drv.read(RegTableState, data);
+      ion_log::check(data == 0, $sformatf("TABLE_STATE of table 12 reads 0x%08h", data));
+
+      // Fill the event queue with the retire events of 64 commits of one table
+      mask = 0;
+      mask[12] = 1;
+      for (int n = 0; n < 65; n++) begin
+        v = make_version(12, 64, 16, 128);
+        stage(v);
+        commit(mask);
+      end
+      drv.read(RegEventCount, data);
+      ion_log::check(data == 64, $sformatf("EVENT_COUNT reads %0d after 64 retiring commits",
+                                           data));
+
+      // One more commit waits for room; staging writes and commits to it are refused meanwhile
+      v = make_version(12, 64, 16, 128);
+      stage(v);
+      fork
+        commit(mask);
+      join_none
+      repeat (100) @(posedge sys.clk);
+      drv.read(RegEventCount, data);
+      ion_log::check(data == 64, $sformatf("EVENT_COUNT reads %0d with the queue full", data));
+      drv.read(RegCommitStatus, data);
+      ion_log::check(data == 1, $sformatf("COMMIT_STATUS reads 0x%08h with the queue full", data));
+      drv.write(RegStageWrite, 1);
+      drv.write(RegCommit, 1);
+      drv.read(RegError, data);
+      ion_log::check(data == 32'h5, $sformatf("ERROR reads 0x%08h after refused writes", data));
+      drv.write(RegError, data);
+      drv.write(RegTableSelect, 12);
+      drv.read(RegTableState, data);
+      ion_log::check(data[15:0] == 16'(v.gen - 1) && data[16] && data[17], $sformatf(
+                     "TABLE_STATE of table 12 reads 0x%08h while gen %0d waits", data, v.gen));
+
+      // Free one entry and let the commit apply
+      drv.read(RegEventHead, head);
+      if (head[31]) sb.note_event(head[29:24], head[15:0]);
+      drv.write(RegEventPop, 1);
+      waited = 0;
+      while (commit_pending && waited < 20000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      ion_log::check(!commit_pending, "the waiting commit never applied");
+      drain_events();
+
+      // Pop an empty queue
+      drv.read(RegEventHead, head);
+      ion_log::check(!head[31], $sformatf("EVENT_HEAD reads 0x%08h with the queue empty", head));
+      drv.write(RegEventPop, 1);
+      drv.read(RegEventCount, data);
+      ion_log::check(data == 0, $sformatf("EVENT_COUNT reads %0d after a pop of an empty queue",
+                                          data));
+      drv.read(RegStatus, data);
+      ion_log::check(data == 32'h4, $sformatf("STATUS reads 0x%08h at the end", data));
+      sb.final_checks(1);
+    endtask
+
     task run();
       $display("test %s, seed %0d", test_name, seed);
       reset_dut(5, 0);
@@ -1960,6 +2232,10 @@ package ion_env_pkg;
         "desc_err": test_desc_err();
         "write_errs": test_write_errs();
         "reset_ready": test_reset_ready();
+        "nonfinite": test_nonfinite();
+        "shapes": test_shapes();
+        "error_kinds": test_error_kinds();
+        "reg_events": test_reg_events();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

@@ -9,6 +9,7 @@ TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
 TESTS += top-ring-ops top-invalid-behind-long top-abort-commit top-desc-err top-write-errs
 TESTS += top-reset-ready
+TESTS += top-nonfinite top-shapes top-error-kinds top-reg-events
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -90,6 +91,22 @@ top-write-errs:
 # RREADY and BREADY in the first cycle after each reset
 top-reset-ready:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,71,$(TOP_OUT)/reset-ready,+test=reset_ready +seed=71 +first_cycle_ready +out=$(TOP_OUT)/reset-ready,ion_top)
+
+# Non-finite inputs, overflow and bfloat16 ties in every mode and format
+top-nonfinite:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,73,$(TOP_OUT)/nonfinite,+test=nonfinite +seed=73 +out=$(TOP_OUT)/nonfinite,ion_top)
+
+# Every bag size class on tables of 64 to 256 dimensions
+top-shapes:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,79,$(TOP_OUT)/shapes,+test=shapes +seed=79 +out=$(TOP_OUT)/shapes,ion_top)
+
+# SLVERR and DECERR on every kind of read and write
+top-error-kinds:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/error-kinds,+test=error_kinds +seed=83 +out=$(TOP_OUT)/error-kinds,ion_top)
+
+# Refused register writes, a commit waiting for event queue room and an empty pop
+top-reg-events:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/reg-events,+test=reg_events +seed=89 +out=$(TOP_OUT)/reg-events,ion_top)
 
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
