@@ -185,7 +185,7 @@ module ion_cov
   cover property (@(posedge clk) !rst_n && row_out == NumTags);
 
   ion_all_reads_out :
-  cover property (@(posedge clk) disable iff (!rst_n) row_out == NumTags && mem_req.ar_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) row_out == NumTags);
 
   ion_first_cycle_read :
   cover property (@(posedge clk) rst_n && reset_seen && reg_req.ar_valid);

@@ -1973,17 +1973,17 @@ package ion_env_pkg;
       ion_job_stim js;
       ion_job_desc d;
       logic [63:0] mask;
-      logic [15:0] special[9];
+      logic [15:0] special[13];
       int bags[$];
       irq_enable = 32'h01FF_FFFF;
       drv.write(RegIrqEnable, irq_enable);
       setup_ring(0, 3, 1);
       setup_ring(1, 3, 1);
 
-      // Rows 0 to 8 hold one value in every element: a NaN, +inf, -inf, the largest finite
-      // values of both signs, 1.0, 2^-8, 1 + 2^-7 and the smallest subnormal
+      // Rows 0 to 12 hold one value in every element: a NaN, +inf, -inf, the largest finite
+      // values of both signs, 1.0, 2^-8, 1 + 2^-7, the smallest subnormal, +0, -0, -1.0 and -2.0
       special = '{16'h7FC1, 16'h7F80, 16'hFF80, 16'h7F7F, 16'hFF7F, 16'h3F80, 16'h3B80, 16'h3F81,
-                  16'h0001};
+                  16'h0001, 16'h0000, 16'h8000, 16'hBF80, 16'hC000};
       v = make_version(9, 64, 64, 128);
       foreach (special[r]) begin
         for (int k = 0; k < 4; k++) mem.write_beat(v.base + r * 128 + k * 32, {16{special[r]}});
@@ -1997,9 +1997,10 @@ package ion_env_pkg;
 
       // A NaN; a lone infinity; both infinities; two maxima in one partial; two maxima in the
       // two leaves of a node, of each sign; 1 + 2^-8 and 1 + 2^-7 + 2^-8, which are bfloat16
-      // ties; subnormals
-      bags = '{0, 9, 10, -1, 1, 9, 1, 10, -1, 1, 2, 9, -1, 3, 9, 10, 11, 12, 13, 14, 15, 3, -1,
-               3, 3, -1, 4, 4, -1, 5, 6, -1, 7, 6, -1, 8, 8, 9};
+      // ties; subnormals; zeros of both signs, and signed values, in the two leaves of a node
+      bags = '{0, 20, 21, -1, 1, 20, 1, 21, -1, 1, 2, 20, -1, 3, 20, 21, 22, 23, 24, 25, 26, 3, -1,
+               3, 3, -1, 4, 4, -1, 5, 6, -1, 7, 6, -1, 8, 8, 20, -1, 9, 10, -1, 10, 10, -1, 11, 5,
+               -1, 11, 12, -1, 12, 11};
       for (int mode = 0; mode < 3; mode++) begin
         for (int fmt = 0; fmt < 2; fmt++) begin
           js = listed_job_stim(v.rows, mode, fmt, bags, 16'h3F80);
@@ -2009,7 +2010,7 @@ package ion_env_pkg;
       end
 
       // Products that overflow from finite inputs
-      bags = '{3, 9, -1, 4, 10, 11};
+      bags = '{3, 20, -1, 4, 21, 22};
       js = listed_job_stim(v.rows, 1, 0, bags, 16'h4000);
       d = place_job(js, 9, 64);
       post(0, d);
@@ -2125,8 +2126,27 @@ package ion_env_pkg;
       logic [31:0] data;
       logic [31:0] head;
       logic [1:0] resp;
+      logic [31:0] old_value;
+      logic [5:0] rebase_regs[5] = '{RingDescLo, RingDescHi, RingSize, RingCplLo, RingCplHi};
       int unsigned waited;
       expect_error_causes = 1;
+
+      // Rebase and resize writes to an enabled ring are refused and leave the registers alone
+      setup_ring(0, 2, 1);
+      foreach (rebase_regs[i]) begin
+        drv.read(ring_reg(0, rebase_regs[i]), old_value);
+        drv.write(ring_reg(0, rebase_regs[i]), old_value ^ 32'h0000_0101);
+        drv.read(ring_reg(0, rebase_regs[i]), data);
+        ion_log::check(data == old_value, $sformatf(
+                       "ring register 0x%02h reads 0x%08h after a refused write, was 0x%08h",
+                       rebase_regs[i], data, old_value));
+      end
+      drv.read(ring_reg(0, RingStatus), data);
+      ion_log::check(data[5], $sformatf("RING_STATUS reads 0x%08h after refused writes", data));
+      drv.write(ring_reg(0, RingStatus), 32'h20);
+      drv.read(RegError, data);
+      ion_log::check(data == 32'h8, $sformatf("ERROR reads 0x%08h after refused ring writes", data));
+      drv.write(RegError, data);
 
       // An address that holds no register
       drv.read_resp(16'h0018, data, resp);
