@@ -12,8 +12,9 @@ TESTS_LATE :=
 
 include tools/tools.mk
 -include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk model/model.mk
+include dv/cov/coverage.mk
 
-.PHONY: all ci lint test elab synth mutants venv clean $(TESTS)
+.PHONY: all ci lint test elab synth mutants coverage venv clean $(TESTS)
 
 all: ci
 
