@@ -2055,6 +2055,17 @@ package ion_env_pkg;
             js.weights[n] = {rng.range(0, 1) == 1, 8'(rng.range(118, 132)), 7'(rng.next())};
           end
           d = place_job(js, tabs[i].table_id, tabs[i].dim);
+
+          // Move one job's offsets and index arrays to end 8 bytes past a page
+          if (i == 1 && mode == 0) begin
+            addr_t a;
+            a = alloc(2 * 4096 + 4 * js.num_indices, 4096) + 4096 - 4 * (js.num_bags + 1) + 8;
+            foreach (js.offsets[n]) mem.write32(a + 4 * n, js.offsets[n]);
+            d.offsets_addr = a;
+            a = alloc(2 * 4096 + 4 * js.num_indices, 4096) + 4096 - 4 * js.num_indices + 8;
+            foreach (js.indices[n]) mem.write32(a + 4 * n, js.indices[n]);
+            d.index_addr = a;
+          end
           post((mode == 1) ? 5 : 0, d);
         end
       end
