@@ -1,0 +1,260 @@
+Ionia-EMB test plan
+===================
+
+The block is verified by self-checking simulation against one transaction-level
+model. The top-level testbench (``dv/top``) drives the register port through an
+AXI4-Lite driver, serves the manager port from an AXI4 memory model that
+reorders responses across IDs, adds random latency and backpressure, injects
+SLVERR and DECERR on chosen ranges and keeps every table version in its own
+region. Its scoreboard computes every job's outcome with the reference model
+(``dv/model``), whose binary32 steps are C ``float`` over DPI, and compares each
+output beat and completion record with it. The hardest units also have
+testbenches of their own under ``dv/unit``.
+
+``make test`` runs every test in the simulator on its fixed seed. ``make
+coverage`` runs the same tests, on the same seeds and plusargs, in Verilator
+builds that count line, branch and user coverage, and checks the result
+against the targets below.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and each unit testbench once
+with ``--coverage-line --coverage-user``, then runs the tests ``TEST_JOBS`` at a
+time through their own make targets. A test that the simulator starts from a
+random two-state value of the design starts here from
+``+verilator+rand+reset+2``, seeded with the test's seed, which randomizes the
+testbench's variables as well as the design's. The data of all runs is merged
+into ``build/cov/merged.dat``, annotated sources go to ``build/cov/annotated``
+and ``dv/cov/cov_report.py`` writes ``build/cov/report.txt``.
+
+The run fails when any of these holds:
+
+- a testbench does not build, a test fails or leaves no coverage data;
+- fewer than 90% of the lines, or of the branches, of ``rtl/`` are covered;
+- a cover point was never hit;
+- a line of the data or of the exclusions file is not parsed, or an exclusion
+  has no reason or matches no point.
+
+A line counts as covered when every statement block that Verilator places on
+it ran. Each arm of an ``if`` and each case item is one branch. Counts are
+summed over every instance of a module and every testbench, so a line of a
+unit is covered when either its own testbench or the top-level one reaches it.
+A cover property in the RTL likewise counts over every testbench that holds
+it.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one line each with the
+file, the lines, the kind and the reason. Only points that Verilator cannot
+count, or that only a design fault reaches, are excluded. Code that no legal
+stimulus reaches is not excluded. It is reported as missed and removed from
+the RTL instead.
+
+Cover points
+------------
+
+The cover points of the top-level environment are in two files.
+``dv/top/ion_cov_pkg.sv`` holds the covergroups that the scoreboard samples
+when it accepts a completion record, and those that the memory model samples
+on an error response. ``dv/top/ion_cov.sv`` is a passive monitor of both ports,
+instantiated in ``tb_ion_top``, with covergroups on register traffic and cover
+properties on the AXI channels. Every cross is a plain cross of two
+coverpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Covergroup or property
+     - Sampled on
+     - Bins
+   * - ``ion_cg_job``
+     - every completed job that was admitted with bags
+     - mode (sum, weighted, max) by format (fp32, bf16)
+   * - ``ion_cg_bag``
+     - every written bag that is not poisoned
+     - rows (empty, one, 2 to 7, eight, 9 to 4,096) by table dimension (64,
+       128, 192, 256), and rows by mode
+   * - ``ion_cg_status``
+     - every status bit of every completion record
+     - the ten status bits
+   * - ``ion_cg_error``
+     - every read beat and write response given an error
+     - access (descriptor, offsets, indices, weights, rows, output,
+       completion) by response (SLVERR, DECERR)
+   * - ``ion_cg_page``
+     - every completed job
+     - a row, the offsets, the indices or the weights across a 4 KB page
+   * - ``ion_cg_special``
+     - bags in sum and weighted-sum mode
+     - NaN input, lone infinity, infinities of both signs, overflow in a
+       Kahan step, overflow in a merge node, by weighting
+   * - ``ion_cg_max_special``
+     - bags in max mode
+     - NaN input, infinite input
+   * - ``ion_cg_tie``
+     - elements of bfloat16 bags of up to 16 rows
+     - binary32 result halfway between two bfloat16 values, rounded down
+       or up to even
+   * - ``ion_cg_commit``
+     - every applied commit
+     - no job of a masked table streaming, or one between two of its bags
+   * - ``ion_cg_ring_op``
+     - ring register writes while a row read is outstanding
+     - pause, drain, abort, resume, reweight, rebase and resize of an
+       enabled and of a disabled ring, doorbell while paused, draining or
+       aborting
+   * - ``ion_cg_reg``
+     - register reads and write responses
+     - staging write refused by a pending commit, or as malformed, commit
+       refused, ring write refused, commit pending with a full event queue,
+       pop of an empty queue, read and write of an unmapped address
+   * - ``ion_reset_all_reads_out``
+     - each clock edge in reset
+     - reset asserted with 128 row reads outstanding
+   * - ``ion_all_reads_out``
+     - each clock edge out of reset
+     - 128 row reads outstanding
+   * - ``ion_first_cycle_read``
+     - the first edge after reset
+     - register read presented in the first cycle
+   * - ``ion_row_read_error``, ``ion_desc_read_error``,
+       ``ion_meta_read_error``, ``ion_write_error``
+     - each clock edge
+     - error response on row, descriptor and metadata IDs and on B
+   * - ``ion_row_ar_stall``, ``ion_w_stall``, ``ion_burst_16_beats``,
+       ``ion_irq_rise``
+     - each clock edge
+     - row read held by ``ARREADY``, write beat held by ``WREADY``, a
+       16-beat read, interrupt rising
+
+The non-finite classes are found by walking the bag's partials and merge tree
+with the model's own binary32 steps, and only for bags that hold a non-finite
+input or a product of 2^115 or more, because smaller products cannot overflow
+in 4,096 rows. Ties are looked for only in bags of up to 16 rows, whose
+binary32 results the model computes again. The cover points of the accumulator
+(``ion_accum_*_cover``) are in the RTL.
+
+Features and tests
+------------------
+
+Each feature and corner case of :doc:`interface` is listed with the tests that
+exercise it and its cover points. The top-level tests are make targets named
+``top-*``, and the unit tests ``test-*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Sum, weighted sum and max, each in binary32 and bfloat16 output
+     - ``top-random-1``, ``top-random-2``, ``top-random-clean``,
+       ``top-corners``, ``top-nonfinite``
+     - ``ion_cg_job.x_mode_fmt``
+   * - Bag size classes by table dimension, and by mode
+     - ``top-shapes`` (each class on 64, 128, 192 and 256 dimensions, one
+       bag of 4,096 rows), random tests
+     - ``ion_cg_bag.x_rows_dim``, ``ion_cg_bag.x_rows_mode``
+   * - Empty bag gives +0.0
+     - ``top-corners``, ``top-shapes``
+     - ``ion_cg_bag.cp_rows.empty``
+   * - Rows across a 4 KB page, and offsets, index and weight arrays across
+       a page
+     - ``top-shapes`` (an offsets and an index array across a page),
+       ``top-corners`` (80-dimension rows at a page end), random tests
+     - ``ion_cg_page``
+   * - Result independent of memory return order
+     - ``top-order``
+     - none
+   * - Commit between two bags of one job
+     - ``top-commit-between-bags``, ``top-commits``, ``top-util``
+     - ``ion_cg_commit.cp_commit.between_bags``
+   * - Commit waiting for event queue room, released by a pop
+     - ``top-reg-events``
+     - ``ion_cg_reg.cp_event.commit_waits_room``
+   * - Staging write refused by a pending commit, commit refused while one
+       is pending, malformed staging write
+     - ``top-reg-events``, ``test-vermgr``
+     - ``ion_cg_reg`` (``stage_refused_pending``, ``commit_refused``,
+       ``stage_refused_malformed``)
+   * - Retire events, one per version, after the last read
+     - ``top-commits``, ``top-commit-between-bags``, ``top-abort-commit``,
+       ``top-reg-events``
+     - none, the scoreboard checks every event
+   * - SLVERR and DECERR on descriptor, offsets, index, weight and row reads,
+       and on output and completion writes
+     - ``top-error-kinds``, ``top-errors``, ``top-write-errs``,
+       ``top-desc-err``
+     - ``ion_cg_error.x_access_resp``, ``ion_*_read_error``,
+       ``ion_write_error``
+   * - Every status bit of the completion record
+     - ``top-random-1``, ``top-random-2``, ``top-order``, ``top-errors``,
+       ``top-error-kinds``, ``top-abort``, ``top-invalid-behind-long``,
+       ``top-desc-err``
+     - ``ion_cg_status``
+   * - Ring halt on descriptor and completion errors, and its clearing
+     - ``top-desc-err``, ``top-write-errs``, ``top-error-kinds``
+     - ``ion_cg_error`` (``desc``, ``completion``)
+   * - Pause, drain, abort, resume, reweight, rebase and resize under
+       traffic on other rings
+     - ``top-ring-ops``, ``top-abort``, ``top-abort-commit``,
+       ``test-ctrl``
+     - ``ion_cg_ring_op.x_op_traffic``
+   * - Rebase or resize of an enabled ring refused
+     - ``top-ring-ops``, ``top-reg-events``
+     - ``ion_cg_reg.cp_event.ring_write_refused``
+   * - Reset with 128 row reads outstanding, then a register read in the
+       first cycle
+     - ``top-reset-outstanding``
+     - ``ion_reset_all_reads_out``, ``ion_all_reads_out``,
+       ``ion_first_cycle_read``
+   * - Reset in mid-traffic, and ready outputs in the first cycle after reset
+     - ``top-reset-mid``, ``top-reset-ready``
+     - ``ion_first_cycle_read``
+   * - NaN input, lone infinity, infinities of both signs, overflow in a
+       Kahan step and in a merge node
+     - ``top-nonfinite``, ``top-corners`` (products that overflow)
+     - ``ion_cg_special.x_special_weighted``, ``ion_cg_max_special``
+   * - Products that overflow from finite inputs, subnormal inputs
+     - ``top-nonfinite``
+     - ``ion_cg_special.cp_special.lone_inf``
+   * - Zeros of both signs and mixed signs in a max-mode node
+     - ``top-nonfinite``
+     - none
+   * - bfloat16 rounding ties to even, down and up
+     - ``top-nonfinite``, ``top-shapes``, ``top-random-clean``
+     - ``ion_cg_tie``
+   * - Large opposite values and cancelling bags within the error bound
+     - ``top-corners``, ``top-cancel``
+     - none
+   * - Index past the row count, bag over 4,096 rows, bad offsets
+     - ``top-random-1``, ``top-random-2``, ``top-errors``, ``top-order``
+       (the only bag over 4,096 rows)
+     - ``ion_cg_status`` (``index_range``, ``bag_too_long``,
+       ``bad_offsets``)
+   * - Invalid descriptor and invalid table, behind a long job
+     - ``top-invalid-behind-long``, ``top-random-2``, ``top-reset-mid``
+     - ``ion_cg_status`` (``invalid_desc``, ``invalid_table``)
+   * - Unmapped register address answered SLVERR, pop of an empty event
+       queue
+     - ``top-reg-events``, ``test-ctrl``
+     - ``ion_cg_reg`` (``unmapped_read``, ``unmapped_write``,
+       ``event_pop_empty``)
+   * - Read data utilization and the cost of commits
+     - ``top-util``
+     - none
+   * - AXI4 burst rules, handshakes and quiet ports in reset
+     - every top-level test (assertions in ``tb_ion_top``)
+     - ``ion_w_stall``, ``ion_row_ar_stall``
+   * - Interrupt follows the enabled causes
+     - every top-level test that runs the host service
+     - ``ion_irq_rise``
+
+Known gaps
+----------
+
+The replay of ``dv/py`` does not read the dumps of ``top-nonfinite``,
+``top-shapes``, ``top-error-kinds`` and ``top-reg-events``, so their results are
+checked by the model alone. The non-finite and tie classifications look only at
+the bags described above, so they can miss an event in a larger bag.
