@@ -18,7 +18,7 @@ include dv/cov/coverage.mk
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 # Python environment for models and checkers
 venv: $(VENV)/.installed

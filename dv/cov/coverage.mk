@@ -8,7 +8,7 @@ COV_REPORT     := $(COV_OUT)/report.txt
 COV_EXCLUSIONS := dv/cov/exclusions.txt
 COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90
-COV_BUILD_JOBS ?= 2
+COV_BUILD_JOBS ?= $(TEST_JOBS)
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Compile the models without optimization, because gcc takes about twenty times as long on
