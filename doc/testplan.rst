@@ -257,4 +257,6 @@ Known gaps
 The replay of ``dv/py`` does not read the dumps of ``top-nonfinite``,
 ``top-shapes``, ``top-error-kinds`` and ``top-reg-events``, so their results are
 checked by the model alone. The non-finite and tie classifications look only at
-the bags described above, so they can miss an event in a larger bag.
+the bags described above, so they can miss an event in a larger bag. The
+accumulator's hazard wait (``ion_accum_hazard_wait_cover``) is reached only in
+the accumulator's own testbench. No top-level test reaches it.
