@@ -11,12 +11,13 @@ COV_BRANCH_MIN ?= 90
 COV_BUILD_JOBS ?= $(TEST_JOBS)
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Compile the models without optimization, because gcc takes about twenty times as long on
-# their largest functions at -Os
-COV_OPT ?= -O0
+# Compile the models at -O1, because gcc takes several times as long on their largest
+# functions at Verilator's default -Os, and -O0 makes the tests run about three times slower
+COV_OPT_FAST ?= -O1
+COV_OPT_SLOW ?= -O0
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT)" \
-	dv/cov/coverage.vlt
+	-Wno-fatal -Wno-lint -Wno-style \
+	-MAKEFLAGS "OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=$(COV_OPT_SLOW)" dv/cov/coverage.vlt
 
 # Testbenches built with coverage, each a file list and its top module
 COV_BENCHES := \
