@@ -37,12 +37,13 @@ COV_BENCHES := \
 # Every top-level test of the regression that runs the whole block, and the unit tests
 COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-verilator-smoke, \
 	$(filter top-%,$(TESTS)))
-COV_UNIT_TESTS := test-ctrl test-ctrl-seed2 test-ctrl-random-start \
-	test-vermgr test-vermgr-random-start test-stream test-stream-random-start \
-	test-rob test-rob-seed2 test-rob-random-start test-memport \
-	test-accmerge test-accmerge-random-start test-accum test-accum-random-start \
-	test-fifo test-fifo-random-start test-ram test-ram-macros fp32_add
-COV_TESTS = $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
+COV_UNIT_TESTS := test-accmerge test-accmerge-random-start test-vermgr test-vermgr-random-start \
+	test-ctrl test-ctrl-seed2 test-ctrl-random-start test-stream test-stream-random-start \
+	test-rob test-rob-seed2 test-rob-random-start test-memport test-accum \
+	test-accum-random-start test-fifo test-fifo-random-start test-ram test-ram-macros fp32_add
+
+# Start the longest unit tests first, so that they do not finish last
+COV_TESTS = $(COV_UNIT_TESTS) $(COV_TOP_TESTS)
 
 cov_bench_dir = $(COV_BIN)/$(subst /,_,$(basename $(1)))
 
