@@ -12,12 +12,13 @@ TESTS_LATE :=
 
 include tools/tools.mk
 -include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/formal/formal.mk model/model.mk
+include dv/cov/coverage.mk
 
-.PHONY: all ci lint test elab formal synth mutants venv clean $(TESTS)
+.PHONY: all ci lint test elab formal synth mutants coverage venv clean $(TESTS)
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal coverage mutants
 
 # Python environment for models and checkers
 venv: $(VENV)/.installed

@@ -4,6 +4,7 @@ package ion_tb_pkg;
 
   import ion_pkg::*;
   import ion_ref_pkg::*;
+  import ion_cov_pkg::*;
 
   // Check counts shared by every component
   class ion_log;
@@ -367,6 +368,7 @@ package ion_tb_pkg;
           drive.r.id = r_cur.id;
           drive.r.last = (r_cur.sent == r_cur.len);
           drive.r.resp = errs.lookup(r_cur.kind, a);
+          if (drive.r.resp != RespOkay && sb != null) sb.cov.read_error(r_cur.kind, a, drive.r.resp);
           drive.r.data = mem.read_beat(a);
           if (r_cur.kind == KindRow) begin
             reg_now = find_region(a);
@@ -571,6 +573,7 @@ package ion_tb_pkg;
     ion_ref_model model;
     ion_mem mem;
     ion_axi_mem axi;
+    ion_job_cov cov;
 
     ion_job_rec jobs[int];
     ion_job_rec by_ring[8][int unsigned];
@@ -616,6 +619,7 @@ package ion_tb_pkg;
       this.sys = sys;
       this.mem = mem;
       model = new();
+      cov = new(mem);
       dump_fd = 0;
     endfunction
 
@@ -699,6 +703,7 @@ package ion_tb_pkg;
       end
       jobs[rec.key] = rec;
       by_ring[ring][index] = rec;
+      cov.note_job(rec.cand[0].desc);
       return rec;
     endfunction
 
@@ -852,6 +857,7 @@ package ion_tb_pkg;
     endfunction
 
     function void note_b(ion_write wr);
+      if (wr.resp != RespOkay) cov.write_error(!out_map.exists(wr.addr), wr.resp);
       if (out_map.exists(wr.addr)) begin
         ion_job_rec rec;
         rec = jobs[out_map[wr.addr].job_key];
@@ -941,6 +947,8 @@ package ion_tb_pkg;
           end
         end
         if (rec.also.size() != 0) ambiguous_jobs++;
+
+        cov.job_done(rec.chosen, status);
       end
       count_reads(rec, rec.chosen, status, rec.also.size() != 0);
       foreach (rec.also[i]) count_reads(rec, rec.also[i], status, 1);
