@@ -14,18 +14,21 @@ module ion_stream_addr
     output ion_row_req_t     req_o
 );
 
-  // The stride is split into four 5-bit digits, so each product stage is a
-  // 32 x 5 multiply and each later stage one adder.
+  // The stride is split into four 5-bit digits. The sum stays in carry-save
+  // form until stage 3 adds each block of the address for either carry in,
+  // and stage 4 selects the blocks by the carries from below.
   localparam int unsigned DigitWidth = 5;
   localparam int unsigned Digits = 4;
   localparam int unsigned ProductWidth = 32 + DigitWidth;
-  localparam int unsigned HalfWidth = ProductWidth + DigitWidth;
+  localparam int unsigned BlockWidth = 8;
+  localparam int unsigned Blocks = AddrWidth / BlockWidth;
   localparam int unsigned QueueWidth = $clog2(OutQueueDepth);
   localparam int unsigned QueueCountWidth = $clog2(OutQueueDepth + 1);
 
   typedef logic [ProductWidth-1:0] product_t;
-  typedef logic [HalfWidth-1:0] half_t;
   typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [BlockWidth-1:0] block_t;
+  typedef logic [BlockWidth:0] block_sum_t;
   typedef logic [QueueWidth-1:0] queue_ptr_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
   typedef logic [PageBeatWidth:0] page_room_t;
@@ -38,36 +41,33 @@ module ion_stream_addr
   ion_status_t            bag_poison;
   ion_status_t            job_flags;
 
-  // Stage 2: digit products
+  // Stage 2: digit products in carry-save form
   logic                   s2_valid;
   ion_tok_t               s2_tok;
   logic                   s2_skip;
-  product_t               s2_product   [       Digits];
+  product_t               s2_sum_bits     [       Digits];
+  product_t               s2_carry_bits   [       Digits];
   addr_t                  s2_base;
 
-  // Stage 3: two halves
+  // Stage 3: address blocks for either carry in
   logic                   s3_valid;
   ion_tok_t               s3_tok;
   logic                   s3_skip;
-  half_t                  s3_low;
-  half_t                  s3_high;
-  addr_t                  s3_base;
+  block_sum_t             s3_block_sum    [       Blocks];
+  block_sum_t             s3_block_carried[       Blocks];
 
   // Stage 4: row address and page split
   logic                   s4_valid;
   ion_tok_t               s4_tok;
   logic                   s4_skip;
   addr_t                  s4_addr;
-  addr_t                  sum_bits;
-  addr_t                  carry_bits;
-  addr_t                  high_shifted;
   page_room_t             page_room;
   logic                   split;
   ion_row_req_t           part_first;
   ion_row_req_t           part_second;
 
   // Request queue
-  ion_row_req_t           queue        [OutQueueDepth];
+  ion_row_req_t           queue           [OutQueueDepth];
   queue_ptr_t             queue_head;
   queue_ptr_t             queue_tail;
   queue_count_t           queue_count;
@@ -149,19 +149,88 @@ module ion_stream_addr
     end
   end
 
+  typedef struct packed {
+    product_t sum_bits;
+    product_t carry_bits;
+  } product_pair_t;
+
+  // Add three rows into a sum and a carry row
+  // The partial products of a digit add up to less than 2^37, so the carry
+  // row loses no bit at the product width.
+  function automatic product_pair_t product_csa(product_t x, product_t y, product_t z);
+    product_pair_t pair;
+    pair.sum_bits   = x ^ y ^ z;
+    pair.carry_bits = ((x & y) | (x & z) | (y & z)) << 1;
+    return pair;
+  endfunction
+
+  // Reduce each digit's five rows to a carry-save pair
+  product_t      digit_rows   [DigitWidth];
+  product_pair_t digit_pair   [         2];
+  product_pair_t digit_product[    Digits];
+
+  always_comb begin
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      for (int unsigned row = 0; row < DigitWidth; row++) begin
+        digit_rows[row] = s1.tbl_stride[digit*DigitWidth+row] ? (product_t'(s1.index) << row) : '0;
+      end
+      digit_pair[0] = product_csa(digit_rows[0], digit_rows[1], digit_rows[2]);
+      digit_pair[1] = product_csa(digit_pair[0].sum_bits, digit_pair[0].carry_bits, digit_rows[3]);
+      digit_product[digit] =
+          product_csa(digit_pair[1].sum_bits, digit_pair[1].carry_bits, digit_rows[4]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_tok  <= s1_tok;
       s2_skip <= (s1.kind == TokRow) && !s1_in_range;
       s2_base <= s1.tbl_base;
       for (int unsigned digit = 0; digit < Digits; digit++) begin
-        s2_product[digit] <= ProductWidth'(s1.index) *
-            ProductWidth'(s1.tbl_stride[digit*DigitWidth+:DigitWidth]);
+        s2_sum_bits[digit]   <= digit_product[digit].sum_bits;
+        s2_carry_bits[digit] <= digit_product[digit].carry_bits;
       end
     end
   end
 
-  // Add digit pairs
+  typedef struct packed {
+    addr_t sum_bits;
+    addr_t carry_bits;
+  } addr_pair_t;
+
+  // Add three address rows, modulo 2^48
+  function automatic addr_pair_t addr_csa(addr_t x, addr_t y, addr_t z);
+    addr_pair_t pair;
+    pair.sum_bits   = x ^ y ^ z;
+    pair.carry_bits = ((x & y) | (x & z) | (y & z)) << 1;
+    return pair;
+  endfunction
+
+  // Reduce the digit pairs and the base to one pair, modulo 2^48
+  addr_t      offset_rows  [2*Digits];
+  addr_pair_t first_level  [       3];
+  addr_pair_t second_level [       2];
+  addr_pair_t third_level;
+  addr_pair_t address_pair;
+
+  always_comb begin
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      offset_rows[2*digit]   = addr_t'(s2_sum_bits[digit]) << (digit * DigitWidth);
+      offset_rows[2*digit+1] = addr_t'(s2_carry_bits[digit]) << (digit * DigitWidth);
+    end
+    first_level[0] = addr_csa(offset_rows[0], offset_rows[1], offset_rows[2]);
+    first_level[1] = addr_csa(offset_rows[3], offset_rows[4], offset_rows[5]);
+    first_level[2] = addr_csa(offset_rows[6], offset_rows[7], s2_base);
+    second_level[0] =
+        addr_csa(first_level[0].sum_bits, first_level[0].carry_bits, first_level[1].sum_bits);
+    second_level[1] =
+        addr_csa(first_level[1].carry_bits, first_level[2].sum_bits, first_level[2].carry_bits);
+    third_level =
+        addr_csa(second_level[0].sum_bits, second_level[0].carry_bits, second_level[1].sum_bits);
+    address_pair =
+        addr_csa(third_level.sum_bits, third_level.carry_bits, second_level[1].carry_bits);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
@@ -174,17 +243,29 @@ module ion_stream_addr
     if (s2_valid) begin
       s3_tok  <= s2_tok;
       s3_skip <= s2_skip;
-      s3_base <= s2_base;
-      s3_low  <= HalfWidth'(s2_product[0]) + (HalfWidth'(s2_product[1]) << DigitWidth);
-      s3_high <= HalfWidth'(s2_product[2]) + (HalfWidth'(s2_product[3]) << DigitWidth);
+      for (int unsigned block = 0; block < Blocks; block++) begin
+        s3_block_sum[block] <= block_sum_t'(address_pair.sum_bits[block*BlockWidth+:BlockWidth]) +
+            block_sum_t'(address_pair.carry_bits[block*BlockWidth+:BlockWidth]);
+        s3_block_carried[block] <=
+            block_sum_t'(address_pair.sum_bits[block*BlockWidth+:BlockWidth]) +
+            block_sum_t'(address_pair.carry_bits[block*BlockWidth+:BlockWidth]) + block_sum_t'(1);
+      end
     end
   end
 
-  // Add the base through one carry-save level, modulo 2^48
-  assign high_shifted = addr_t'(s3_high) << (2 * DigitWidth);
-  assign sum_bits = s3_base ^ addr_t'(s3_low) ^ high_shifted;
-  assign carry_bits = ((s3_base & addr_t'(s3_low)) | (s3_base & high_shifted) |
-      (addr_t'(s3_low) & high_shifted)) << 1;
+  // Select each block by the carry out of the blocks below it
+  addr_t address_next;
+  logic  block_carry;
+
+  always_comb begin
+    block_carry = 1'b0;
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      address_next[block*BlockWidth+:BlockWidth] = block_carry ?
+          block_t'(s3_block_carried[block]) : block_t'(s3_block_sum[block]);
+      block_carry = block_carry ? s3_block_carried[block][BlockWidth] :
+          s3_block_sum[block][BlockWidth];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +279,7 @@ module ion_stream_addr
     if (s3_valid) begin
       s4_tok  <= s3_tok;
       s4_skip <= s3_skip;
-      s4_addr <= sum_bits + carry_bits;
+      s4_addr <= address_next;
     end
   end
 
@@ -223,10 +304,25 @@ module ion_stream_addr
   assign push_first  = s4_valid && !s4_skip;
   assign push_second = push_first && split;
 
+  // Copy the next head entry into the output register
+  // The read tracker's issue logic starts from req_o, so the queue's read
+  // select is kept off that path. The copy takes the entry behind the head on
+  // a pop, or the entry being written when the queue is about to be empty.
+  ion_row_req_t head_entry;
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      head_entry <= (queue_count > queue_count_t'(1)) ? queue[queue_head+queue_ptr_t'(1)] :
+          part_first;
+    end else if (queue_count == '0) begin
+      head_entry <= part_first;
+    end
+  end
+
   // Request queue, taking up to two entries per cycle
   assign pop         = req_valid_o && req_ready_i;
   assign req_valid_o = (queue_count != '0);
-  assign req_o       = queue[queue_head];
+  assign req_o       = head_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,6 +358,11 @@ module ion_stream_addr
   assert property (@(posedge clk) disable iff (!rst_n)
     s4_valid && (s4_tok.kind != TokRow) |-> push_first && !push_second)
   else $error("ion_stream_addr: token lost");
+
+  ion_stream_addr_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_o |-> (head_entry == queue[queue_head]))
+  else $error("ion_stream_addr: output register differs from the queue head");
 
   ion_stream_addr_part_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
