@@ -158,9 +158,10 @@ module ion_merge
   assign bag_take = bag_valid_i && bag_ready_o;
 
   // Bags waiting for their reads
-  logic          read_bag_valid;
-  logic          read_bag_pop;
-  ion_read_bag_t read_bag;
+  logic          queue_push;
+  logic          queue_valid;
+  logic          queue_pop;
+  ion_read_bag_t queue_bag;
 
   ion_fifo #(
       .data_t(ion_read_bag_t),
@@ -168,14 +169,98 @@ module ion_merge
   ) u_read_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (bag_take && needs_read),
+      .in_valid (queue_push),
       .in_ready (read_queue_ready),
       .in_data  (read_bag_in),
-      .out_valid(read_bag_valid),
-      .out_ready(read_bag_pop),
-      .out_data (read_bag),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_bag),
       .count    ()
   );
+
+  // Head bag, registered with its beat schedule laid out
+  // The read engine starts beats from this register rather than from the
+  // queue's read port, so the queue's read select stays off the path into the
+  // bank read port. A bag that finds the queue empty and the head free goes
+  // straight to the head, so no cycle is added.
+  logic          read_bag_valid;
+  logic          read_bag_pop;
+  size_t         head_size;
+  logic          head_load;
+  logic          head_bypass;
+  ion_read_bag_t load_bag;
+  int unsigned   load_size;
+  engine_step_t  load_steps     [ StepSpan];
+  window_t       load_hold      [HoldCount];
+  window_t       load_last;
+  engine_step_t  head_steps     [ StepSpan];
+  window_t       head_hold      [HoldCount];
+  window_t       head_last;
+  wait_t         head_top;
+  beat_t         head_last_beat;
+
+  assign head_load   = !read_bag_valid || read_bag_pop;
+  assign head_bypass = head_load && !queue_valid;
+  assign queue_push  = bag_take && needs_read && !head_bypass;
+  assign queue_pop   = head_load && queue_valid;
+  assign load_bag    = queue_valid ? queue_bag : read_bag_in;
+  assign load_size   = 32'(load_bag.size);
+
+  // Lay out the steps of a beat of the bag about to enter the head
+  always_comb begin
+    load_last = '0;
+    for (int unsigned offset = 0; offset < StepSpan; offset++) begin
+      load_steps[offset] = '0;
+      for (int unsigned partial = 0; partial < Partials; partial++) begin
+        if (read_offset(load_size, partial) == offset) begin
+          load_steps[offset].tree.read.valid = 1'b1;
+          load_steps[offset].tree.read.to_leaf = (partial % 2 == 0) && (partial + 1 < load_size);
+          load_steps[offset].tree.read.to_top = (load_size == 1);
+          load_steps[offset].tree.read.normalize = !load_bag.max_mode && (partial % 2 == 0) &&
+              (partial + 1 == load_size);
+          load_steps[offset].tree.read.max_mode = load_bag.max_mode;
+          load_steps[offset].bank = load_bag.bank;
+          load_steps[offset].partial = PartialWidth'(partial);
+        end
+      end
+      for (int unsigned index = 0; index < NodeCount; index++) begin
+        if (plan(load_size, index).valid && (plan(load_size, index).offset == offset)) begin
+          load_steps[offset].tree.issue.valid = 1'b1;
+          load_steps[offset].tree.issue.left = plan(load_size, index).left;
+          load_steps[offset].tree.issue.right = plan(load_size, index).right;
+          load_steps[offset].tree.issue.dest = plan(load_size, index).dest;
+          load_steps[offset].tree.issue.normalize = !load_bag.max_mode &&
+              plan(load_size, index).normalize;
+          load_steps[offset].tree.issue.max_mode = load_bag.max_mode;
+        end
+      end
+      if (last_read(load_size) == offset) begin
+        load_last[offset] = 1'b1;
+      end
+    end
+    for (int unsigned hold = 0; hold < HoldCount; hold++) begin
+      load_hold[hold] = hold_mask(load_size, ion_hold_e'(hold));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bag_valid <= 1'b0;
+    end else if (head_load) begin
+      read_bag_valid <= queue_valid || (bag_take && needs_read);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_size      <= load_bag.size;
+      head_steps     <= load_steps;
+      head_hold      <= load_hold;
+      head_last      <= load_last;
+      head_top       <= wait_t'(top_offset(load_size));
+      head_last_beat <= beat_t'(load_bag.row_beats - 5'd1);
+    end
+  end
 
   // Read engine
   // Each beat follows the fixed schedule of its size. A beat starts only
@@ -192,48 +277,24 @@ module ion_merge
   logic         conflict;
   logic         start_beat;
   logic         bag_last;
-  int unsigned  bag_size;
   size_t        spacing;
-  wait_t        top_next;
   engine_step_t step_now;
   ion_step_t    slot_read;
   ion_step_t    slot_data;
 
-  assign bag_size = 32'(read_bag.size);
-  assign bag_last = (beat == beat_t'(read_bag.row_beats - 5'd1));
+  assign bag_last = (beat == head_last_beat);
 
-  // Lay out the steps of the head bag's next beat
+  // Add the beat number to the head bag's steps
   always_comb begin
     for (int unsigned offset = 0; offset < StepSpan; offset++) begin
-      planned[offset] = '0;
-      for (int unsigned partial = 0; partial < Partials; partial++) begin
-        if (read_offset(bag_size, partial) == offset) begin
-          planned[offset].tree.read.valid = 1'b1;
-          planned[offset].tree.read.to_leaf = (partial % 2 == 0) && (partial + 1 < bag_size);
-          planned[offset].tree.read.to_top = (bag_size == 1);
-          planned[offset].tree.read.normalize = !read_bag.max_mode && (partial % 2 == 0) &&
-              (partial + 1 == bag_size);
-          planned[offset].tree.read.max_mode = read_bag.max_mode;
-          planned[offset].bank = read_bag.bank;
-          planned[offset].partial = PartialWidth'(partial);
-          planned[offset].beat = beat;
-          planned[offset].last = bag_last && (last_read(bag_size) == offset);
-        end
-      end
-      for (int unsigned index = 0; index < NodeCount; index++) begin
-        if (plan(bag_size, index).valid && (plan(bag_size, index).offset == offset)) begin
-          planned[offset].tree.issue.valid = 1'b1;
-          planned[offset].tree.issue.left = plan(bag_size, index).left;
-          planned[offset].tree.issue.right = plan(bag_size, index).right;
-          planned[offset].tree.issue.dest = plan(bag_size, index).dest;
-          planned[offset].tree.issue.normalize = !read_bag.max_mode &&
-              plan(bag_size, index).normalize;
-          planned[offset].tree.issue.max_mode = read_bag.max_mode;
-        end
+      planned[offset] = head_steps[offset];
+      if (head_steps[offset].tree.read.valid) begin
+        planned[offset].beat = beat;
+        planned[offset].last = bag_last && head_last[offset];
       end
     end
     for (int unsigned hold = 0; hold < HoldCount; hold++) begin
-      planned_hold[hold] = hold_mask(bag_size, ion_hold_e'(hold));
+      planned_hold[hold] = head_hold[hold];
     end
   end
 
@@ -255,9 +316,8 @@ module ion_merge
 
   // Space beats by the size of the one before, so that a run of one size
   // settles on the period that its schedule is laid out for
-  assign top_next = wait_t'(top_offset(bag_size));
   assign start_beat = read_bag_valid && !conflict && (credits != '0) && (spacing == '0) &&
-      (top_next >= top_wait);
+      (head_top >= top_wait);
   assign read_bag_pop = start_beat && bag_last;
   assign step_now = start_beat ? (steps[0] | planned[0]) : steps[0];
 
@@ -283,12 +343,12 @@ module ion_merge
         credits <= credits + credit_t'(1);
       end
       if (start_beat) begin
-        top_wait <= top_next;
+        top_wait <= head_top;
       end else if (top_wait != '0) begin
         top_wait <= top_wait - wait_t'(1);
       end
       if (start_beat) begin
-        spacing <= read_bag.size - size_t'(1);
+        spacing <= head_size - size_t'(1);
       end else if (spacing != '0) begin
         spacing <= spacing - size_t'(1);
       end
@@ -451,7 +511,7 @@ module ion_merge
   else $error("ion_merge: merged bag with used partials 0x%h", $sampled(bag_i.used));
 
   ion_merge_bag_size :
-  assert property (read_bag_valid |-> (read_bag.size != '0))
+  assert property (read_bag_valid |-> (head_size != '0))
   else $error("ion_merge: merged bag without a used partial");
 
   ion_merge_ready_in_reset :
