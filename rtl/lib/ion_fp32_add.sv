@@ -30,6 +30,8 @@ module ion_fp32_add #(
   // Difference of the near path, a significand and its guard bit
   localparam int unsigned NearWidth = SigWidth + 1;
   localparam int unsigned CountWidth = $clog2(NearWidth + 1);
+  // Operand magnitude without the sign
+  localparam int unsigned CompareWidth = ExpWidth + FracWidth;
 
   localparam logic [ExpWidth-1:0] ExpMax = '1;
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
@@ -45,6 +47,7 @@ module ion_fp32_add #(
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [NearWidth-1:0] near_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [CompareWidth-1:0] compare_t;
 
   typedef struct packed {
     logic is_nan;
@@ -105,6 +108,21 @@ module ion_fp32_add #(
     return count;
   endfunction
 
+  // Compare in a tree of halves
+  function automatic logic greater_than(compare_t x, compare_t y);
+    compare_t above;
+    compare_t same;
+    above = x & ~y;
+    same  = ~(x ^ y);
+    for (int span = 1; span < CompareWidth; span = 2 * span) begin
+      for (int low = 0; low + span < CompareWidth; low = low + 2 * span) begin
+        above[low] = above[low+span] || (same[low+span] && above[low]);
+        same[low]  = same[low+span] && same[low];
+      end
+    end
+    return above[0];
+  endfunction
+
   // Unpack operands
   logic  a_sign;
   logic  b_sign;
@@ -149,29 +167,49 @@ module ion_fp32_add #(
   end
 
   // Compare exponents
-  exp_diff_t a_minus_b;
-  exp_diff_t b_minus_a;
-  logic      b_exp_larger;
-  logic      exp_equal;
-  logic      exp_near;
-  logic      b_sig_larger;
-  logic      swap;
-  logic      subtract;
+  // A subnormal changes only bit 0 of its exponent, so the differences of
+  // bits 7:1 are formed from the raw exponents while the zero tests run
+  // beside them. The borrow out of bit 0 then selects a difference or one
+  // less, which is the complement of the opposite difference. The swap
+  // compares the raw exponents and the significands in trees instead, where
+  // a subnormal's exponent and an exponent of 1 count as equal.
+  logic                     a_low;
+  logic                     b_low;
+  logic      [ExpWidth-1:0] a_minus_b_high;
+  logic      [ExpWidth-1:0] b_minus_a_high;
+  exp_diff_t                a_minus_b;
+  exp_diff_t                b_minus_a;
+  logic                     b_exp_larger;
+  logic                     b_exp_above;
+  logic                     exp_equal;
+  logic                     exp_near;
+  logic                     b_sig_larger;
+  logic                     swap;
+  logic                     subtract;
 
-  assign a_minus_b = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
-  assign b_minus_a = {1'b0, b_exp_eff} - {1'b0, a_exp_eff};
+  assign a_low = a_exp_eff[0];
+  assign b_low = b_exp_eff[0];
+  assign a_minus_b_high = {1'b0, a_exp[ExpWidth-1:1]} - {1'b0, b_exp[ExpWidth-1:1]};
+  assign b_minus_a_high = {1'b0, b_exp[ExpWidth-1:1]} - {1'b0, a_exp[ExpWidth-1:1]};
+  assign a_minus_b = {(!a_low && b_low) ? ~b_minus_a_high : a_minus_b_high, a_low ^ b_low};
+  assign b_minus_a = {(a_low && !b_low) ? ~a_minus_b_high : b_minus_a_high, a_low ^ b_low};
   assign b_exp_larger = a_minus_b[ExpWidth];
-  assign exp_equal = (a_exp_eff == b_exp_eff);
+  assign exp_equal = (a_exp == b_exp) ||
+      ((a_exp[ExpWidth-1:1] == '0) && (b_exp[ExpWidth-1:1] == '0));
   assign exp_near = exp_equal || (a_minus_b == exp_diff_t'(1)) || (b_minus_a == exp_diff_t'(1));
-  assign b_sig_larger = (b_sig > a_sig);
-  assign swap = b_exp_larger || (exp_equal && b_sig_larger);
+  assign b_sig_larger = greater_than(compare_t'(b_sig), compare_t'(a_sig));
+  assign b_exp_above = greater_than(
+      compare_t'(b_exp), compare_t'(a_exp)
+  ) && !((a_exp == '0) && (b_exp == exp_t'(1)));
+  assign swap = b_exp_above || (exp_equal && b_sig_larger);
   assign subtract = a_sign ^ b_sign;
 
   // Align each operand to the other's exponent
   // Each shifter takes the low bits of its own difference and is cleared by
   // the upper bits, which also clear it when its operand is the larger one.
   // The two results are then ORed, so that neither shifter waits for the
-  // exponent compare. Equal exponents take the unshifted operand.
+  // exponent compare. Equal exponents take the unshifted smaller operand,
+  // which the significand compare alone picks.
   logic   a_beyond;
   logic   b_beyond;
   kept_t  a_kept;
@@ -191,7 +229,7 @@ module ion_fp32_add #(
   always_comb begin
     if (!exp_equal) begin
       kept = a_kept | b_kept;
-    end else if (swap) begin
+    end else if (b_sig_larger) begin
       kept = {a_sig, 2'b00};
     end else begin
       kept = {b_sig, 2'b00};
@@ -200,15 +238,19 @@ module ion_fp32_add #(
 
   // Form the sticky bit beside the shifters
   // A significand bit i reaches the sticky position once the other exponent
-  // is larger by at least i + 3, so the trailing zero count decides it. The
-  // test fails for the operand with the larger exponent, so the two results
-  // are ORed rather than selected by the swap.
+  // is larger by at least i + 3, so the trailing zero count decides it. That
+  // bound stays below 32 for a nonzero significand, so the low five bits of
+  // the difference are compared. The test fails for the operand with the
+  // larger exponent, so the two results are ORed rather than selected by the
+  // swap.
   assign a_zeros = trailing_zeros(a_sig);
   assign b_zeros = trailing_zeros(b_sig);
   assign a_sticky = (a_sig != '0) && !b_minus_a[ExpWidth] &&
-      (b_minus_a[ExpWidth-1:0] >= exp_t'(a_zeros) + exp_t'(3));
+      ((b_minus_a[ExpWidth-1:ShiftWidth] != '0) ||
+       (b_minus_a[ShiftWidth-1:0] >= a_zeros + shift_t'(3)));
   assign b_sticky = (b_sig != '0) && !a_minus_b[ExpWidth] &&
-      (a_minus_b[ExpWidth-1:0] >= exp_t'(b_zeros) + exp_t'(3));
+      ((a_minus_b[ExpWidth-1:ShiftWidth] != '0) ||
+       (a_minus_b[ShiftWidth-1:0] >= b_zeros + shift_t'(3)));
   assign sticky = a_sticky || b_sticky;
 
   align_stage_t align_next;
