@@ -231,7 +231,6 @@ module ion_ctrl_fetch
             turn_left_q <= turn_left_q - 4'(count_q);
           end
         end
-        default: state_q <= StPick;
       endcase
     end
   end

@@ -230,7 +230,7 @@ module ion_vermgr
       total_q        <= '0;
       at_once_q      <= '0;
     end else begin
-      case (commit_state_q)
+      unique case (commit_state_q)
         CommitIdle: begin
           if (commit_valid_i) begin
             mask_q         <= commit_mask_i;
@@ -263,7 +263,6 @@ module ion_vermgr
             commit_state_q <= CommitIdle;
           end
         end
-        default:     commit_state_q <= CommitIdle;
       endcase
     end
   end
