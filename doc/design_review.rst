@@ -5,7 +5,8 @@ The plan of the block was reviewed before any design work by reviewers who had
 only the requirements and the plan. Each finding was worked through a concrete
 case, and the architecture and this specification carry its fix. A second
 reading of the plan added the R rows. The M rows come from the Murphi models
-described in :doc:`models`.
+described in :doc:`models`. The V rows come from the tests and reviews of
+the RTL.
 
 The last column names the test or run that covers the case. A case whose test
 is not yet in the suite says so.
@@ -217,3 +218,17 @@ is not yet in the suite says so.
        33 × 130 on the large one), ``make synth`` (storage against the plan,
        12 ``fakeregfile_32x46`` tiles), ``test-accmerge`` (merge rate of bags
        of 1 to 8 rows)
+   * - V-4
+     - A job of bags of 10, 4,100 and 10 rows with a failed index beat inside
+       the long bag. The error table gave two outcomes, a poisoned long bag
+       with the rest of the job running, or a metadata read error that stops
+       the job, because the index entries of a long bag are fetched ahead of
+       row issue like any other.
+     - medium
+     - The specification states that the index and weight entries of every
+       bag are read, a long bag's included, so a failed beat among them is a
+       metadata read error. The long bag is discarded when the failed entry
+       lies in it, and written as poisoned when the entry lies in a later bag.
+       The reference model follows it.
+     - ``top-long-bag-meta-err``, ``top-long-bag-meta-cases``,
+       ``top-traffic-139`` and the model's own checks in ``top-ref-model``
