@@ -361,7 +361,7 @@ module ion_stream_addr
 
   ion_stream_addr_head_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid_o |-> (head_entry == queue[queue_head]))
+    req_valid_o |-> (head_entry === queue[queue_head]))
   else $error("ion_stream_addr: output register differs from the queue head");
 
   ion_stream_addr_part_in_page :

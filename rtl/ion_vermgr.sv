@@ -632,35 +632,42 @@ module ion_vermgr
   else $error("ion_vermgr: staging write to table %0d refused wrongly", stage_i.table_id);
 
   // Check each table's flip and each held slot's version
+  // The previous values are kept in plain registers rather than taken with
+  // $past or $stable, because Verilator 5.052 samples those wrongly here.
   for (genvar t = 0; t < Tables; t++) begin : gen_flip_check
-    logic active_here;
-    gen_t gen_here;
+    logic flip_q;
+    logic active_prev;
+    gen_t gen_prev;
 
-    assign active_here = active_q[t];
-    assign gen_here    = gen_q[t];
+    always_ff @(posedge clk) begin
+      flip_q      <= commit_apply && mask_q[t];
+      active_prev <= active_q[t];
+      gen_prev    <= gen_q[t];
+    end
 
     ion_vermgr_commit_flip :
-    assert property (commit_apply && mask_q[t] |=> active_here != $past(
-        active_here
-    ) && gen_here == $past(
-        gen_here
-    ) + gen_t'(1))
+    assert property (flip_q |-> (active_q[t] != active_prev) && (gen_q[t] == gen_prev + gen_t'(1)))
     else $error("ion_vermgr: table %0d not flipped by its commit", t);
 
     ion_vermgr_flip_only_at_commit :
-    assert property (!(commit_apply && mask_q[t]) |=> $stable(active_here) && $stable(gen_here))
+    assert property (!flip_q |-> (active_q[t] == active_prev) && (gen_q[t] == gen_prev))
     else $error("ion_vermgr: table %0d flipped outside a commit", t);
   end
 
   for (genvar s = 0; s < Jobs; s++) begin : gen_hold_check
-    table_t table_here;
-    gen_t   gen_here;
+    logic   held_prev;
+    table_t table_prev;
+    gen_t   gen_prev;
 
-    assign table_here = slot_table_q[s];
-    assign gen_here   = slot_gen_q[s];
+    always_ff @(posedge clk) begin
+      held_prev  <= held_q[s];
+      table_prev <= slot_table_q[s];
+      gen_prev   <= slot_gen_q[s];
+    end
 
     ion_vermgr_hold_stable :
-    assert property (held_q[s] |=> !held_q[s] || ($stable(table_here) && $stable(gen_here)))
+    assert property (held_prev && held_q[s] |->
+                     (slot_table_q[s] == table_prev) && (slot_gen_q[s] == gen_prev))
     else $error("ion_vermgr: slot %0d changed its held version", s);
 
     ion_vermgr_event_unheld :
