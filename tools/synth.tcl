@@ -1,13 +1,14 @@
 # Synthesis for ASAP7
 #
-# Usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR
-#   The netlist, the reports and summary.txt go to OUT_DIR.
+# Usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR [STAGES_DIR]
+#   The netlist, the reports and summary.txt go to OUT_DIR. With STAGES_DIR,
+#   the inner stages that guide the equivalence check are written there.
 
-if {[llength $argv] != 4} {
-  puts stderr "synth: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR"
+if {[llength $argv] < 4 || [llength $argv] > 5} {
+  puts stderr "synth: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR \[STAGES_DIR\]"
   exit 2
 }
-lassign $argv file_list top sdc out_dir
+lassign $argv file_list top sdc out_dir stages_dir
 
 # Slow corner, regular Vt
 set platform_dir $env(FLOW_HOME)/platforms/asap7
@@ -69,7 +70,13 @@ puts "synth: $top from [llength $sources] files of $file_list"
 read_rtl -top $top -define ION_ASAP7_MACROS -blackbox fakeregfile_128x64 {*}$sources
 read_sdc $sdc
 
-synthesize
+# Synthesize, keeping the stages where asked
+if {$stages_dir ne {}} {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
 

@@ -5,6 +5,8 @@ SIMULATOR ?= poppy
 SYNTHESIS ?= gatesyn
 VERILATOR ?= verilator
 SLANG     ?= slang
+PLACE_ROUTE ?= /usr/local/bin/laypnr
+EQUIVALENCE ?= eqcheck
 
 # Build and run one simulation, keeping its exit status
 #   $(call SIM_RUN,files.f,top,seed,out dir,plusargs)
@@ -37,15 +39,58 @@ LINT_RUN = $(VERILATOR) --lint-only -Wall --top-module $(2) $(3) -f $(1) && \
 	$(SLANG) --top $(2) -f $(1)
 
 # Synthesize one top for ASAP7 at the slow corner
-#   $(call SYNTH_RUN,files.f,top,constraints.sdc,out dir)
+#   $(call SYNTH_RUN,files.f,top,constraints.sdc,out dir[,stages dir])
 # The netlist, the tool's reports and summary.txt go to the output folder. The
 # clock's slack by the tool's layout estimate (note FLOW-040) is added to the
-# summary as clock_slack_ps.
+# summary as clock_slack_ps. With a stages folder, the inner stages that guide
+# the equivalence check are written there.
 SYNTH_RUN = echo "synth: $(2), log $(4)/synth.log" && mkdir -p $(4) && \
 	rm -f $(4)/summary.txt && \
-	{ NUM_CORES=`nproc` $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) 2>&1; \
+	{ NUM_CORES=`nproc` $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) 2>&1; \
 	  echo $$? > $(4)/synth.status; } | tee $(4)/synth.log && \
 	( exit `cat $(4)/synth.status` ) && \
 	slack=`sed -n -e 's/^Note: \[FLOW-040\] .* met with \([0-9.]*\) ps to spare.*/\1/p' \
 		-e 's/^Note: \[FLOW-040\] .* missed by \([0-9.]*\) ps.*/-\1/p' $(4)/synth.log` && \
 	if [ -n "$$slack" ]; then sed -i "/^end$$/i clock_slack_ps\t$$slack" $(4)/summary.txt; fi
+
+# Place and route one netlist under OpenROAD-flow-scripts
+#   $(call PNR_RUN,config.mk,top,netlist,constraints.sdc,work dir)
+# The netlist and constraints are copied in as the flow's synthesis results,
+# so the flow starts at its floorplan and never runs its own synthesis. The
+# flow's logs, reports and results go under the work folder, its output to
+# <work dir>/flow.log. PNR_CORES sets the threads of each step.
+PNR_CORES ?= 4
+PNR_RESULTS = $(abspath $(1))/results/asap7/$(2)/base
+PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
+	rm -rf $(5) && mkdir -p $(call PNR_RESULTS,$(5),$(2)) && \
+	cp $(3) $(call PNR_RESULTS,$(5),$(2))/1_2_yosys.v && \
+	cp $(4) $(call PNR_RESULTS,$(5),$(2))/1_2_yosys.sdc && \
+	start=`date +%s` && \
+	{ env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
+		-C $(5) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+		WORK_HOME=$(abspath $(5)) DESIGN_NAME=$(2) \
+		ION_NETLIST=$(call PNR_RESULTS,$(5),$(2))/1_2_yosys.v \
+		OPENROAD_EXE=$(PLACE_ROUTE) NUM_CORES=$(PNR_CORES) \
+		-o $(call PNR_RESULTS,$(5),$(2))/1_2_yosys.v \
+		-o $(call PNR_RESULTS,$(5),$(2))/1_2_yosys.sdc finish > $(5)/flow.log 2>&1; \
+	  echo $$? > $(5)/flow.status; } && \
+	echo "pnr: $(2) flow ended with status `cat $(5)/flow.status` in $$((`date +%s` - start)) s" && \
+	( exit `cat $(5)/flow.status` )
+
+# Prove a netlist equal to its source
+#   $(call EQUIV_RUN,files.f,top,netlist,stages dir,work dir,budget in s)
+# The stages are those of the synthesis run that wrote the netlist before
+# layout. Only a proof passes: a difference, no answer within the budget or
+# a check that did not run fails.
+EQUIV_RUN = SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
+	bash tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
+# Simulate a netlist of ASAP7 cells from unknown state
+#   $(call GATE_SIM_RUN,files.f,netlist,top,seed,out dir,plusargs)
+# The cells run as the kit's models without delays or timing checks, so every
+# flip-flop and macro word starts unknown.
+ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_SIM_RUN = $(call SIM_RUN,$(1) $(2) $(ASAP7_CELL_MODELS) -nospecify --timescale 1ns/1ps,$(3),$(4),$(5),$(6))

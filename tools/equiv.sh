@@ -1,0 +1,114 @@
+#!/usr/bin/env bash
+# Equivalence of a netlist to its source
+#
+# Usage: tools/equiv.sh FILE_LIST TOP NETLIST STAGES_DIR WORK_DIR BUDGET_S
+#   Writes the reference of TOP from FILE_LIST and proves NETLIST equal to it
+#   with eqcheck, guided by the stages of the synthesis run that made it.
+#   Only eqcheck's exit status 0 passes; the script exits with that status.
+
+set -euo pipefail
+
+if [ $# -ne 6 ]; then
+  echo "equiv: usage: tools/equiv.sh FILE_LIST TOP NETLIST STAGES_DIR WORK_DIR BUDGET_S" >&2
+  exit 2
+fi
+file_list=$1
+top=$2
+netlist=$3
+stages=$4
+work=$5
+budget=$6
+
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+cell_libs="asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+fakeregfile_128x64.lib"
+
+for input in "$file_list" "$netlist" "$stages"; do
+  if [ ! -e "$input" ]; then
+    echo "equiv: missing input $input" >&2
+    exit 2
+  fi
+done
+
+# Lay out the work folder
+# eqcheck refuses inputs in its working folder and paths through symbolic
+# links, so every input is copied one folder below the real work folder.
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+echo "equiv: $top, work folder $work"
+libs=()
+for lib in $cell_libs; do
+  name=${lib%.gz}
+  case $lib in
+    *.gz) gzip -dc "$lib_dir/$lib" > "$work/in/$name" ;;
+    *) cp "$lib_dir/$lib" "$work/in/$name" ;;
+  esac
+  libs+=(--lib "$work/in/$name")
+done
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+# Write the reference
+echo "equiv: writing the reference of $top"
+$SYNTHESIS ref --top "$top" "${libs[@]}" --blackbox fakeregfile_128x64 \
+  -D ION_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v" \
+  --findings "$work/in/findings.txt" > "$work/ref.log" 2>&1 || {
+  echo "equiv: the reference of $top was not written, see $work/ref.log" >&2
+  tail -n 20 "$work/ref.log" >&2
+  exit 4
+}
+
+# Read the findings
+# An x, an undriven net or a case pragma of the source lets the netlist take
+# any value there, so the job then treats x of the reference as free to
+# match; any other finding that can stop the check fails it here.
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt"; then
+  golden_x=dont_care
+  echo "equiv: the source leaves values open (see in/findings.txt), golden_x dont_care"
+fi
+if grep -Eq '^(stop|latch|z)\b' "$work/in/findings.txt"; then
+  echo "equiv: findings that the check does not cover:" >&2
+  grep -E '^(stop|latch|z)\b' "$work/in/findings.txt" >&2
+  exit 4
+fi
+
+# Write the job
+lib_list=$(printf "'in/%s', " $(cd "$work/in" && ls *.lib))
+cat > "$work/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $budget
+report_json: 'report.json'
+log_file: 'equiv.log'
+EOF
+
+# Prove
+echo "equiv: proving $top, budget $budget s"
+start=$(date +%s)
+status=0
+(cd "$work" && $EQUIVALENCE --config job.yaml) > "$work/eqcheck.out" 2>&1 || status=$?
+elapsed=$(( $(date +%s) - start ))
+tail -n 5 "$work/eqcheck.out"
+case $status in
+  0) echo "equiv: $top equivalent in $elapsed s" ;;
+  1) echo "equiv: $top NOT equivalent after $elapsed s" ;;
+  2) echo "equiv: $top undecided after $elapsed s" ;;
+  *) echo "equiv: $top check did not run (exit $status) after $elapsed s" ;;
+esac
+echo "$status $elapsed" > "$work/result.txt"
+exit $status
