@@ -13,7 +13,7 @@ TESTS_LATE :=
 include tools/tools.mk
 -include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk model/model.mk
 
-.PHONY: all ci lint test elab synth mutants venv clean $(TESTS)
+.PHONY: all ci lint test elab synth mutants pnr venv clean $(TESTS)
 
 all: ci
 
@@ -72,6 +72,60 @@ synth:
 	@echo "synth: build S, top ion_top"
 	@$(call SYNTH_RUN,rtl/ion_s.f,ion_top,syn/ion_top.sdc,$(BUILD)/synth)
 	$(PYTHON3) syn/synth_report.py $(BUILD)/synth/summary.txt
+
+# Layout of build S, outside CI
+# Each design of PNR_DESIGNS (the block, or its units) is synthesized, placed
+# and routed at full size from one config and one SDC, checked against the
+# sign-off rules and proved equal to its source. The block's synthesized
+# netlist also runs the smoke test and the reset check from unknown state.
+PNR_DESIGNS ?= ion_top
+PNR_OUT     := $(BUILD)/pnr
+PNR_SDC     := syn/ion_layout.sdc
+PNR_EQUIV_BUDGET ?= 3600
+PNR_STEPS   := $(addprefix pnr-,$(PNR_DESIGNS)) pnr-gate-smoke pnr-gate-reset
+PNR_SOURCES := $(shell sed -e 's://.*$$::' rtl/ion_s.f) rtl/ion_s.f $(PNR_SDC) tools/synth.tcl
+
+pnr:
+	@rm -rf $(PNR_OUT)/status && mkdir -p $(PNR_OUT)/status
+	@echo "pnr: $(PNR_DESIGNS), then the gate-level checks of ion_top"
+	@start=`date +%s`; \
+	for step in $(PNR_STEPS); do \
+		$(MAKE) --no-print-directory $$step; echo $$? > $(PNR_OUT)/status/$$step; \
+	done; \
+	passed=0; failed=0; \
+	for step in $(PNR_STEPS); do \
+		if [ "`cat $(PNR_OUT)/status/$$step`" = 0 ]; then \
+			passed=$$((passed + 1)); echo "pnr: $$step passed"; \
+		else \
+			failed=$$((failed + 1)); echo "pnr: $$step FAILED"; \
+		fi; \
+	done; \
+	echo "pnr: done in $$((`date +%s` - start)) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Synthesize one design for layout, keeping the stages for the proof
+.PRECIOUS: $(PNR_OUT)/%/synth/done
+$(PNR_OUT)/%/synth/done: $(PNR_SOURCES)
+	@rm -f $@
+	@$(call SYNTH_RUN,rtl/ion_s.f,$*,$(PNR_SDC),$(PNR_OUT)/$*/synth,$(PNR_OUT)/$*/synth/stages)
+	@touch $@
+
+# Lay out one design, check the flow's reports and prove the routed netlist
+pnr-%: $(PNR_OUT)/%/synth/done
+	@failed=0; \
+	$(call PNR_RUN,syn/config.mk,$*,$(PNR_OUT)/$*/synth/$*.v,$(PNR_SDC),$(PNR_OUT)/$*/flow) || failed=1; \
+	$(PYTHON3) syn/pnr_report.py $(PNR_OUT)/$*/flow $* || failed=1; \
+	$(call EQUIV_RUN,rtl/ion_s.f,$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/synth/stages,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \
+	exit $$failed
+
+# Run the smoke test on the block's synthesized netlist
+pnr-gate-smoke: $(PNR_OUT)/ion_top/synth/done
+	$(call GATE_SIM_RUN,dv/gate/files.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_top,1,$(PNR_OUT)/gate-smoke,+test=smoke +seed=1 +out=$(abspath $(PNR_OUT))/gate-smoke)
+
+# Reset the block's synthesized netlist from unknown state
+pnr-gate-reset: $(PNR_OUT)/ion_top/synth/done
+	$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
 # Run every mutant of the table against its unit's own test
 mutants: venv

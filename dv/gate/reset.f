@@ -1,0 +1,3 @@
+rtl/ion_pkg.sv
+dv/model/fakeregfile_128x64.sv
+dv/gate/tb_ion_gate_reset.sv

@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Layout sign-off check."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SIDES = ("setup", "hold")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_json(path, keys):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path} does not parse: {error}") from error
+    missing = [key for key in keys if key not in metrics]
+    if missing:
+        raise ReportError(f"{path} lacks {', '.join(missing)}")
+    return metrics
+
+
+def read_signoff(path):
+    """Read the corner slacks and net counts that the final hook writes."""
+    slacks = {}
+    nets = None
+    ended = False
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        words = line.split()
+        if ended:
+            raise ReportError(f"{path}:{number}: text after the end line")
+        if len(words) == 4 and words[0] == "slack":
+            corner, side, value = words[1:]
+            if value == "none":
+                raise ReportError(f"{path}:{number}: no constrained {side} path at {corner}")
+            try:
+                slacks[(corner, side)] = float(value)
+            except ValueError as error:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'") from error
+        elif len(words) == 4 and words[0] == "nets" and words[2] == "unrouted":
+            try:
+                nets = (int(words[1]), int(words[3]))
+            except ValueError as error:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'") from error
+        elif words == ["end"]:
+            ended = True
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    if not ended:
+        raise ReportError(f"{path} is cut short (no end line)")
+    missing = [f"{c} {s}" for c in CORNERS for s in SIDES if (c, s) not in slacks]
+    if missing:
+        raise ReportError(f"{path} lacks the slack of {', '.join(missing)}")
+    if nets is None:
+        raise ReportError(f"{path} lacks the net count")
+    return slacks, nets
+
+
+def count_drc(path):
+    """Count the violations of the router's DRC report."""
+    count = 0
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not line.startswith((" ", "\t")):
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    return count
+
+
+def last_router_count(path):
+    counts = re.findall(r"Number of violations = (\d+)\.", read_text(path))
+    if not counts:
+        raise ReportError(f"{path} has no violation count of the router")
+    return int(counts[-1])
+
+
+def check(work, top):
+    reports = work / "reports" / "asap7" / top / "base"
+    logs = work / "logs" / "asap7" / top / "base"
+    failures = []
+
+    # Read every report first, so that a missing one fails before any figure
+    slacks, (nets, unrouted) = read_signoff(reports / "6_ion_signoff.rpt")
+    drc_report = count_drc(reports / "5_route_drc.rpt")
+    drc_log = last_router_count(logs / "5_2_route.log")
+    route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    final = read_json(
+        logs / "6_report.json",
+        [
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros",
+            "finish__design__instance__area",
+            "finish__design__instance__utilization",
+            "finish__design__core__area",
+            "finish__design__die__area",
+            "finish__timing__setup__ws",
+            "finish__timing__hold__ws",
+        ],
+    )
+
+    # Print the figures
+    print(f"pnr report: {top}")
+    print(f"  cells {final['finish__design__instance__count__stdcell']} standard, "
+          f"{final['finish__design__instance__count__macros']} macros")
+    print(f"  area {final['finish__design__instance__area']:.1f} um2 in a core of "
+          f"{final['finish__design__core__area']:.1f} um2 (die "
+          f"{final['finish__design__die__area']:.1f} um2), utilization "
+          f"{100 * final['finish__design__instance__utilization']:.1f}%")
+    for corner in CORNERS:
+        print(f"  {corner}: setup slack {slacks[(corner, 'setup')]:.1f} ps, "
+              f"hold slack {slacks[(corner, 'hold')]:.1f} ps")
+    print(f"  nets {nets}, unrouted {unrouted}")
+    print(f"  router DRC violations {drc_report} in the report, {drc_log} in the log, "
+          f"{route['detailedroute__route__drc_errors']} in the metrics")
+
+    # Apply the sign-off rules
+    for (corner, side), slack in sorted(slacks.items()):
+        if slack < 0:
+            failures.append(f"negative {side} slack {slack:.1f} ps at {corner}")
+    if unrouted != 0:
+        failures.append(f"{unrouted} nets without wires")
+    if nets == 0:
+        failures.append("no routed nets counted")
+    if drc_report or drc_log or route["detailedroute__route__drc_errors"]:
+        failures.append("router DRC violations")
+    worst_setup = min(slacks[(c, "setup")] for c in CORNERS)
+    worst_hold = min(slacks[(c, "hold")] for c in CORNERS)
+    if abs(worst_setup - final["finish__timing__setup__ws"]) > 1.0 or \
+            abs(worst_hold - final["finish__timing__hold__ws"]) > 1.0:
+        failures.append("corner slacks disagree with the flow's worst slacks")
+    return failures
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: pnr_report.py FLOW_WORK_DIR TOP", file=sys.stderr)
+        return 2
+    work, top = Path(sys.argv[1]), sys.argv[2]
+    try:
+        failures = check(work, top)
+    except ReportError as error:
+        print(f"pnr report: {top} FAILED: {error}")
+        return 1
+    for failure in failures:
+        print(f"pnr report: {top} FAILED: {failure}")
+    if failures:
+        return 1
+    print(f"pnr report: {top} passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
