@@ -79,6 +79,9 @@ if grep -Eq '^(stop|latch|z)\b' "$work/in/findings.txt"; then
 fi
 
 # Write the job
+# The memory budget keeps the check of the whole block inside a share of a
+# machine that other jobs use too; a check that reaches it has no answer and
+# fails.
 lib_list=$(printf "'in/%s', " $(cd "$work/in" && ls *.lib))
 cat > "$work/job.yaml" <<EOF
 input_paths:
@@ -93,6 +96,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: $budget
+budget_rss_gb: 12
 report_json: 'report.json'
 log_file: 'equiv.log'
 EOF

@@ -49,7 +49,13 @@ puts "synth: dont-use $dont_use"
 set_dont_use $dont_use
 
 # Settings
+# A netlist for the equivalence proof also keeps every macro that nothing
+# reads, because the proof's reference keeps them all and pairs macros one to
+# one.
 set_design_rules -same_polarity
+if {$stages_dir ne {}} {
+  set_design_rules -keep_macros
+}
 set_reset_inputs rst_n
 if {[info exists env(NUM_CORES)] && [string is integer -strict $env(NUM_CORES)]} {
   set_thread_count $env(NUM_CORES)
