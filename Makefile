@@ -74,35 +74,49 @@ synth:
 	$(PYTHON3) syn/synth_report.py $(BUILD)/synth/summary.txt
 
 # Layout of build S, outside CI
-# Each design of PNR_DESIGNS (the block, or its units) is synthesized, placed
-# and routed at full size from one config and one SDC, checked against the
-# sign-off rules and proved equal to its source. The block's synthesized
+# Each design of PNR_DESIGNS (the block's units, or the block) is synthesized,
+# placed and routed at full size from one config and one SDC, checked against
+# the sign-off rules and proved equal to its source. The block's synthesized
 # netlist also runs the smoke test and the reset check from unknown state.
-PNR_DESIGNS ?= ion_top
+# PNR_JOBS steps run at a time, each step's output in its own log.
+PNR_DESIGNS ?= ion_accum ion_merge ion_stream ion_ctrl ion_rob ion_vermgr ion_memport
 PNR_OUT     := $(BUILD)/pnr
 PNR_SDC     := syn/ion_layout.sdc
+PNR_JOBS    ?= 2
 PNR_EQUIV_BUDGET ?= 3600
-PNR_STEPS   := $(addprefix pnr-,$(PNR_DESIGNS)) pnr-gate-smoke pnr-gate-reset
+PNR_STEPS   := pnr-gate-smoke pnr-gate-reset $(addprefix pnr-,$(PNR_DESIGNS))
 PNR_SOURCES := $(shell sed -e 's://.*$$::' rtl/ion_s.f) rtl/ion_s.f $(PNR_SDC) tools/synth.tcl
 
 pnr:
 	@rm -rf $(PNR_OUT)/status && mkdir -p $(PNR_OUT)/status
-	@echo "pnr: $(PNR_DESIGNS), then the gate-level checks of ion_top"
+	@echo "pnr: $(words $(PNR_STEPS)) steps, $(PNR_JOBS) at a time: $(PNR_STEPS)"
 	@start=`date +%s`; \
-	for step in $(PNR_STEPS); do \
-		$(MAKE) --no-print-directory $$step; echo $$? > $(PNR_OUT)/status/$$step; \
-	done; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix $(PNR_OUT)/status/,$(PNR_STEPS)); \
 	passed=0; failed=0; \
 	for step in $(PNR_STEPS); do \
-		if [ "`cat $(PNR_OUT)/status/$$step`" = 0 ]; then \
-			passed=$$((passed + 1)); echo "pnr: $$step passed"; \
+		if [ "`cat $(PNR_OUT)/status/$$step 2>/dev/null`" = 0 ]; then \
+			passed=$$((passed + 1)); \
 		else \
-			failed=$$((failed + 1)); echo "pnr: $$step FAILED"; \
+			failed=$$((failed + 1)); \
+			echo "pnr: $$step failed, last lines of $(PNR_OUT)/logs/$$step.log:"; \
+			tail -n 15 $(PNR_OUT)/logs/$$step.log 2>/dev/null | sed 's/^/    /'; \
 		fi; \
 	done; \
 	echo "pnr: done in $$((`date +%s` - start)) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Synthesize the block once before its two gate-level steps start
+$(PNR_OUT)/status/pnr-gate-smoke $(PNR_OUT)/status/pnr-gate-reset: $(PNR_OUT)/ion_top/synth/done
+
+$(PNR_OUT)/status/%:
+	@mkdir -p $(PNR_OUT)/logs
+	@start=`date +%s`; \
+	{ $(MAKE) --no-print-directory $* > $(PNR_OUT)/logs/$*.log 2>&1; echo $$? > $@; }; \
+	if [ "`cat $@`" = 0 ]; then result=passed; else result=FAILED; fi; \
+	echo "pnr: $* $$result in $$((`date +%s` - start)) s"; \
+	grep -h -e '^pnr report: ' -e '^  ' -e '^equiv: .* in [0-9]* s' -e '^equiv: .* after' \
+		-e 'passed, .* failed' $(PNR_OUT)/logs/$*.log | sed 's/^/    /'
 
 # Synthesize one design for layout, keeping the stages for the proof
 .PRECIOUS: $(PNR_OUT)/%/synth/done
@@ -121,11 +135,11 @@ pnr-%: $(PNR_OUT)/%/synth/done
 
 # Run the smoke test on the block's synthesized netlist
 pnr-gate-smoke: $(PNR_OUT)/ion_top/synth/done
-	$(call GATE_SIM_RUN,dv/gate/files.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_top,1,$(PNR_OUT)/gate-smoke,+test=smoke +seed=1 +out=$(abspath $(PNR_OUT))/gate-smoke)
+	@$(call GATE_SIM_RUN,dv/gate/files.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_top,1,$(PNR_OUT)/gate-smoke,+test=smoke +seed=1 +out=$(abspath $(PNR_OUT))/gate-smoke)
 
 # Reset the block's synthesized netlist from unknown state
 pnr-gate-reset: $(PNR_OUT)/ion_top/synth/done
-	$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
+	@$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
 # Run every mutant of the table against its unit's own test
 mutants: venv

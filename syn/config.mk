@@ -23,6 +23,13 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# Pins
+# Units laid out alone have up to some 10,000 pins (the job table crosses
+# between them), so pins go on two layers each way at every track.
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
