@@ -90,12 +90,20 @@ def check(work, top):
     logs = work / "logs" / "asap7" / top / "base"
     failures = []
 
-    # Read every report first, so that a missing one fails before any figure
-    slacks, (nets, unrouted) = read_signoff(reports / "6_ion_signoff.rpt")
-    drc_report = count_drc(reports / "5_route_drc.rpt")
-    drc_log = last_router_count(logs / "5_2_route.log")
-    route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    final = read_json(
+    # Read every report, noting each that is missing or does not parse
+    def attempt(reader, *args):
+        try:
+            return reader(*args)
+        except ReportError as error:
+            failures.append(str(error))
+            return None
+
+    signoff = attempt(read_signoff, reports / "6_ion_signoff.rpt")
+    drc_report = attempt(count_drc, reports / "5_route_drc.rpt")
+    drc_log = attempt(last_router_count, logs / "5_2_route.log")
+    route = attempt(read_json, logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    final = attempt(
+        read_json,
         logs / "6_report.json",
         [
             "finish__design__instance__count__stdcell",
@@ -109,36 +117,58 @@ def check(work, top):
         ],
     )
 
-    # Print the figures
+    # Print the figures that were read
     print(f"pnr report: {top}")
-    print(f"  cells {final['finish__design__instance__count__stdcell']} standard, "
-          f"{final['finish__design__instance__count__macros']} macros")
-    print(f"  area {final['finish__design__instance__area']:.1f} um2 in a core of "
-          f"{final['finish__design__core__area']:.1f} um2 (die "
-          f"{final['finish__design__die__area']:.1f} um2), utilization "
-          f"{100 * final['finish__design__instance__utilization']:.1f}%")
-    for corner in CORNERS:
-        print(f"  {corner}: setup slack {slacks[(corner, 'setup')]:.1f} ps, "
-              f"hold slack {slacks[(corner, 'hold')]:.1f} ps")
-    print(f"  nets {nets}, unrouted {unrouted}")
-    print(f"  router DRC violations {drc_report} in the report, {drc_log} in the log, "
-          f"{route['detailedroute__route__drc_errors']} in the metrics")
+    if final is not None:
+        print(f"  cells {final['finish__design__instance__count__stdcell']} standard, "
+              f"{final['finish__design__instance__count__macros']} macros")
+        print(f"  area {final['finish__design__instance__area']:.1f} um2 in a core of "
+              f"{final['finish__design__core__area']:.1f} um2 (die "
+              f"{final['finish__design__die__area']:.1f} um2), utilization "
+              f"{100 * final['finish__design__instance__utilization']:.1f}%")
+    if signoff is not None:
+        slacks, (nets, unrouted) = signoff
+        for corner in CORNERS:
+            print(f"  {corner}: setup slack {slacks[(corner, 'setup')]:.1f} ps, "
+                  f"hold slack {slacks[(corner, 'hold')]:.1f} ps")
+        print(f"  nets {nets}, unrouted {unrouted}")
+    if route is not None:
+        print(f"  router DRC violations {drc_report} in the report, {drc_log} in the log, "
+              f"{route['detailedroute__route__drc_errors']} in the metrics")
+    elif drc_log is not None:
+        print(f"  router DRC violations {drc_log} in the log")
+
+    # Give the estimate of the last step reached where sign-off figures are missing
+    if signoff is None:
+        for stage, step in (("globalroute", "5_1_grt"), ("cts", "4_1_cts")):
+            path = logs / f"{step}.json"
+            if path.is_file():
+                metrics = json.loads(path.read_text())
+                setup = metrics.get(f"{stage}__timing__setup__ws")
+                hold = metrics.get(f"{stage}__timing__hold__ws")
+                if setup is not None and hold is not None:
+                    print(f"  estimate after {step} (not sign-off): worst setup slack "
+                          f"{setup:.1f} ps, worst hold slack {hold:.1f} ps")
+                    break
 
     # Apply the sign-off rules
-    for (corner, side), slack in sorted(slacks.items()):
-        if slack < 0:
-            failures.append(f"negative {side} slack {slack:.1f} ps at {corner}")
-    if unrouted != 0:
-        failures.append(f"{unrouted} nets without wires")
-    if nets == 0:
-        failures.append("no routed nets counted")
-    if drc_report or drc_log or route["detailedroute__route__drc_errors"]:
+    if signoff is not None:
+        for (corner, side), slack in sorted(slacks.items()):
+            if slack < 0:
+                failures.append(f"negative {side} slack {slack:.1f} ps at {corner}")
+        if unrouted != 0:
+            failures.append(f"{unrouted} nets without wires")
+        if nets == 0:
+            failures.append("no routed nets counted")
+    if any(count for count in (drc_report, drc_log) if count is not None) or \
+            (route is not None and route["detailedroute__route__drc_errors"]):
         failures.append("router DRC violations")
-    worst_setup = min(slacks[(c, "setup")] for c in CORNERS)
-    worst_hold = min(slacks[(c, "hold")] for c in CORNERS)
-    if abs(worst_setup - final["finish__timing__setup__ws"]) > 1.0 or \
-            abs(worst_hold - final["finish__timing__hold__ws"]) > 1.0:
-        failures.append("corner slacks disagree with the flow's worst slacks")
+    if signoff is not None and final is not None:
+        worst_setup = min(slacks[(c, "setup")] for c in CORNERS)
+        worst_hold = min(slacks[(c, "hold")] for c in CORNERS)
+        if abs(worst_setup - final["finish__timing__setup__ws"]) > 1.0 or \
+                abs(worst_hold - final["finish__timing__hold__ws"]) > 1.0:
+            failures.append("corner slacks disagree with the flow's worst slacks")
     return failures
 
 
@@ -147,11 +177,7 @@ def main():
         print("usage: pnr_report.py FLOW_WORK_DIR TOP", file=sys.stderr)
         return 2
     work, top = Path(sys.argv[1]), sys.argv[2]
-    try:
-        failures = check(work, top)
-    except ReportError as error:
-        print(f"pnr report: {top} FAILED: {error}")
-        return 1
+    failures = check(work, top)
     for failure in failures:
         print(f"pnr report: {top} FAILED: {failure}")
     if failures:
