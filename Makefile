@@ -125,9 +125,16 @@ $(PNR_OUT)/%/synth/done: $(PNR_SOURCES)
 	@$(call SYNTH_RUN,rtl/ion_s.f,$*,$(PNR_SDC),$(PNR_OUT)/$*/synth,$(PNR_OUT)/$*/synth/stages)
 	@touch $@
 
+# Copy the register-file abstract for layout, outside the repository
+PNR_MACRO_LEF := $(abspath $(PNR_OUT))/platform/fakeregfile_128x64.lef
+
+$(PNR_MACRO_LEF): syn/regfile_lef.py
+	$(PYTHON3) syn/regfile_lef.py $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef $@
+
 # Lay out one design, check the flow's reports and prove the routed netlist
-pnr-%: $(PNR_OUT)/%/synth/done
+pnr-%: $(PNR_OUT)/%/synth/done $(PNR_MACRO_LEF)
 	@failed=0; \
+	export ION_MACRO_LEF=$(PNR_MACRO_LEF); \
 	$(call PNR_RUN,syn/config.mk,$*,$(PNR_OUT)/$*/synth/$*.v,$(PNR_SDC),$(PNR_OUT)/$*/flow) || failed=1; \
 	$(PYTHON3) syn/pnr_report.py $(PNR_OUT)/$*/flow $* || failed=1; \
 	$(call EQUIV_RUN,rtl/ion_s.f,$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/synth/stages,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \

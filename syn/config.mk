@@ -16,7 +16,14 @@ export CORNER  = WC
 export CORNERS = WC BC
 
 # Register-file macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+# ION_MACRO_LEF is the copy of the macro's abstract that syn/regfile_lef.py
+# writes outside the repository before each layout, with its M4 rails and
+# obstruction moved back from the pin column so that the router can reach
+# every pin.
+ifeq ($(strip $(ION_MACRO_LEF)),)
+$(error ION_MACRO_LEF must name the register-file abstract made by syn/regfile_lef.py)
+endif
+export ADDITIONAL_LEFS = $(ION_MACRO_LEF)
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
