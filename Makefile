@@ -79,7 +79,7 @@ synth:
 # the sign-off rules and proved equal to its source. The block's synthesized
 # netlist also runs the smoke test and the reset check from unknown state.
 # PNR_JOBS steps run at a time, each step's output in its own log.
-PNR_DESIGNS ?= ion_accum ion_merge ion_stream ion_ctrl ion_rob ion_vermgr ion_memport
+PNR_DESIGNS ?= ion_merge ion_accum ion_stream ion_ctrl ion_rob ion_vermgr ion_memport
 PNR_OUT     := $(BUILD)/pnr
 PNR_SDC     := syn/ion_layout.sdc
 PNR_JOBS    ?= 2
