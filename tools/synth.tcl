@@ -1,13 +1,14 @@
 # Synthesis for ASAP7
 #
-# Usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR
-#   The netlist, the reports and summary.txt go to OUT_DIR.
+# Usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR [STAGES_DIR]
+#   The netlist, the reports and summary.txt go to OUT_DIR. With STAGES_DIR,
+#   the inner stages that guide the equivalence check are written there.
 
-if {[llength $argv] != 4} {
-  puts stderr "synth: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR"
+if {[llength $argv] < 4 || [llength $argv] > 5} {
+  puts stderr "synth: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR \[STAGES_DIR\]"
   exit 2
 }
-lassign $argv file_list top sdc out_dir
+lassign $argv file_list top sdc out_dir stages_dir
 
 # Slow corner, regular Vt
 set platform_dir $env(FLOW_HOME)/platforms/asap7
@@ -52,7 +53,13 @@ puts "synth: dont-use $dont_use"
 set_dont_use $dont_use
 
 # Settings
+# A netlist for the equivalence proof also keeps every macro that nothing
+# reads, because the proof's reference keeps them all and pairs macros one to
+# one.
 set_design_rules -same_polarity
+if {$stages_dir ne {}} {
+  set_design_rules -keep_macros
+}
 set_reset_inputs rst_n
 if {[info exists env(NUM_CORES)] && [string is integer -strict $env(NUM_CORES)]} {
   set_thread_count $env(NUM_CORES)
@@ -77,7 +84,13 @@ foreach cell $macro_cells {
 read_rtl -top $top -define ION_ASAP7_MACROS {*}$blackboxes {*}$sources
 read_sdc $sdc
 
-synthesize
+# Synthesize, keeping the stages where asked
+if {$stages_dir ne {}} {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
 

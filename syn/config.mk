@@ -1,0 +1,54 @@
+# Ionia-EMB layout settings for OpenROAD-flow-scripts on ASAP7
+
+ION_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Design
+# The Makefile's pnr target names the top (the block or one unit) and the
+# netlist that synthesis wrote for it.
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= ion_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES = $(ION_NETLIST)
+export SDC_FILE         = $(ION_SYN_DIR)/ion_layout.sdc
+
+# Corners
+export CORNER  = WC
+export CORNERS = WC BC
+
+# Register-file macros
+# ION_MACRO_LEFS are the copies of the macros' abstracts that
+# syn/regfile_lef.py writes outside the repository before each layout, with
+# their M4 rails and obstruction moved back from the pin column so that the
+# router can reach every pin.
+ifeq ($(words $(ION_MACRO_LEFS)),0)
+$(error ION_MACRO_LEFS must name the register-file abstracts made by syn/regfile_lef.py)
+endif
+export ADDITIONAL_LEFS = $(ION_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib $(LIB_DIR)/fakeregfile_32x46.lib
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Pins
+# Units laid out alone have up to some 10,000 pins (the job table crosses
+# between them), so pins go on two layers each way at every track.
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 6
+export PLACE_DENSITY    ?= 0.60
+
+# Repair
+# Every failing endpoint is repaired, not only the worst share.
+export TNS_END_PERCENT = 100
+
+# Hooks
+# The clock tree step starts timing the reset, and the final report adds the
+# slack of each corner and the routed net count.
+export PRE_CTS_TCL          = $(ION_SYN_DIR)/ion_layout_reset.tcl
+export POST_FINAL_REPORT_TCL = $(ION_SYN_DIR)/ion_layout_signoff.tcl
