@@ -25,7 +25,8 @@ asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
 asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-fakeregfile_128x64.lib"
+fakeregfile_128x64.lib
+fakeregfile_32x46.lib"
 
 for input in "$file_list" "$netlist" "$stages"; do
   if [ ! -e "$input" ]; then
@@ -55,7 +56,7 @@ cp -r "$stages" "$work/in/stages"
 
 # Write the reference
 echo "equiv: writing the reference of $top"
-$SYNTHESIS ref --top "$top" "${libs[@]}" --blackbox fakeregfile_128x64 \
+$SYNTHESIS ref --top "$top" "${libs[@]}" --blackbox fakeregfile_128x64 --blackbox fakeregfile_32x46 \
   -D ION_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v" \
   --findings "$work/in/findings.txt" > "$work/ref.log" 2>&1 || {
   echo "equiv: the reference of $top was not written, see $work/ref.log" >&2
