@@ -254,9 +254,8 @@ exercise it and its cover points. The top-level tests are make targets named
 Known gaps
 ----------
 
-The replay of ``dv/py`` does not read the dumps of ``top-nonfinite``,
-``top-shapes``, ``top-error-kinds`` and ``top-reg-events``, so their results are
-checked by the model alone. The non-finite and tie classifications look only at
+The replay of ``dv/py`` does not read the dump of ``top-reg-events``, which
+writes no bag. The non-finite and tie classifications look only at
 the bags described above, so they can miss an event in a larger bag. The
 accumulator's hazard wait (``ion_accum_hazard_wait_cover``) is reached only in
 the accumulator's own testbench. No top-level test reaches it.
