@@ -232,3 +232,19 @@ is not yet in the suite says so.
        The reference model follows it.
      - ``top-long-bag-meta-err``, ``top-long-bag-meta-cases``,
        ``top-traffic-139`` and the model's own checks in ``top-ref-model``
+   * - V-5
+     - A job whose offsets decrease at bag 2, with a failed index beat that
+       holds only entries after bag 1. The error table said that an error on
+       an index read fails the job, but the streamer fetches index beats ahead
+       up to the index count and drops those of a job that has ended, so the
+       beat is read or not depending on how far the fetch ran ahead, and no
+       bag ever uses it. The same holds for the entries past the last bag when
+       the index count exceeds the offsets' span.
+     - low
+     - A failed metadata beat is reported only when the engine reaches one of
+       its entries in streaming order. A beat wholly past the last entry that
+       the job uses sets no status bit and discards no bag, whether or not it
+       was read. The RTL already behaved so and the reference model already
+       followed it, and the specification now states it.
+     - ``top-meta-err-unused`` and the model's own checks in
+       ``top-ref-model``

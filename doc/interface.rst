@@ -239,7 +239,8 @@ several.
      - a row read returned SLVERR or DECERR
    * - 4
      - ``meta_read_err``
-     - an offsets, index or weight read returned SLVERR or DECERR
+     - the engine reached an offsets, index or weight entry whose read
+       returned SLVERR or DECERR
    * - 5
      - ``desc_read_err``
      - the job's descriptor read returned SLVERR or DECERR
@@ -853,6 +854,27 @@ job's ``first_bad_bag`` is the lowest poisoned bag. A discarded bag writes
 nothing and adds nothing to the completion record. The status bits of a job are
 the union of the conditions that it met. No error stops the engine or another
 ring's jobs.
+
+A failed offsets, index or weight beat is reported only when the engine reaches
+one of its entries. The engine reaches ``offsets[0]`` when it starts the job,
+``offsets[b+1]`` when it starts bag ``b``, and then the index and weight
+entries of bag ``b`` in row order. It stops at the first failed entry or bad
+offset that it reaches. An empty bag reaches no index or weight entry. A failed
+beat none of whose entries is reached sets no status bit, discards no bag and
+leaves ``first_bad_bag`` as it is, whether or not the engine read it. The
+engine may read it, because it fetches index and weight entries ahead, up to
+``num_indices``. Such a beat lies wholly past the last entry that the job uses,
+which happens when:
+
+- an offset decreases, an offset runs past the index count, or an offsets read
+  fails, so the job stops before its last bag;
+- an earlier metadata read error has stopped the job;
+- ``offsets[B] - offsets[0]`` is less than ``num_indices``, which is not an
+  error.
+
+For example, a job whose offsets decrease at bag 2 completes with
+``bad_offsets`` alone and bags 0 and 1 written, even when the index beat after
+bag 1's last entry returns SLVERR.
 
 A failed index or weight beat among the entries of a bag of more than 4,096
 rows is a metadata read error like any other, because those entries are read

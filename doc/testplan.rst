@@ -193,6 +193,10 @@ exercise it and its cover points. The top-level tests are make targets named
        ``top-error-kinds``, ``top-abort``, ``top-invalid-behind-long``,
        ``top-desc-err``
      - ``ion_cg_status``
+   * - Failed index and weight beats that no bag uses, after bad offsets,
+       after a failed offsets read and past the last bag
+     - ``top-meta-err-unused``, ``top-ref-model``
+     - ``ion_cg_error.x_access_resp``
    * - Ring halt on descriptor and completion errors, and its clearing
      - ``top-desc-err``, ``top-write-errs``, ``top-error-kinds``
      - ``ion_cg_error`` (``desc``, ``completion``)

@@ -73,6 +73,7 @@ module tb_ion_ref;
     ion_job_expect x;
     logic [31:0] row_value;
     logic [31:0] long_indices[$];
+    logic [31:0] unused_indices[$];
 
     model = new();
 
@@ -204,6 +205,29 @@ module tb_ion_ref;
     x = run_job(mem, errs, v, 1, '{32'd0, 32'd4100}, long_indices, 4100, 48'h8000);
     expect_word("weight error in a long weighted bag", x.status, 32'h10);
     expect_word("long weighted bag is discarded", x.written[0], 0);
+    errs.clear();
+
+    // Check failed metadata beats that no bag uses
+    for (int i = 0; i < 32; i++) unused_indices.push_back(i % 10);
+    errs.add(KindMeta, 48'h2000 + 4 * 8, 48'h2000 + 4 * 16, 2'b10);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd2, 32'd1}, unused_indices, 16);
+    expect_word("failed beat past a decreasing offset", x.status, 32'h4);
+    expect_word("bag before a decreasing offset", {31'(x.written[1]), x.written[0]}, 1);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4, 32'd20}, unused_indices, 16);
+    expect_word("failed beat before an offset past the count", x.status, 32'h4);
+    x = run_job(mem, errs, v, 2, '{32'd0, 32'd4, 32'd8}, unused_indices, 16);
+    expect_word("failed beat past the last bag", x.status, 32'h0);
+    expect_word("bags before an unused failed beat", {31'(x.written[1]), x.written[0]}, 3);
+    expect_word("unused failed beat poisons nothing", x.first_bad_bag, 32'hFFFF_FFFF);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4, 32'd9}, unused_indices, 16);
+    expect_word("failed beat holding the last entry", x.status, 32'h10);
+    expect_word("last bag on a failed beat is discarded", {31'(x.written[1]), x.written[0]}, 1);
+    errs.clear();
+    errs.add(KindMeta, 48'h8000 + 2 * 16, 48'h8000 + 2 * 32, 2'b11);
+    x = run_job(mem, errs, v, 1, '{32'd0, 32'd6, 32'd16}, unused_indices, 32, 48'h8000);
+    expect_word("failed weight beat past the last bag", x.status, 32'h0);
+    x = run_job(mem, errs, v, 1, '{32'd0, 32'd6, 32'd17}, unused_indices, 32, 48'h8000);
+    expect_word("failed weight beat of the last row", x.status, 32'h10);
     errs.clear();
 
     v.valid = 0;

@@ -2319,6 +2319,7 @@ package ion_env_pkg;
         "shapes": test_shapes();
         "error_kinds": test_error_kinds();
         "reg_events": test_reg_events();
+        "meta_err_unused": test_meta_err_unused();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

@@ -124,6 +124,7 @@ package ion_tb_pkg;
     int unsigned max_row_beats_out;
     longint unsigned row_beat_cycles[$];
     longint unsigned reads_accepted;
+    int unsigned err_beats_sent[addr_t];
 
     function new(virtual ion_mem_if vif, virtual ion_sys_if sys, ion_mem mem, ion_err_map errs,
                  longint unsigned seed);
@@ -368,7 +369,10 @@ package ion_tb_pkg;
           drive.r.id = r_cur.id;
           drive.r.last = (r_cur.sent == r_cur.len);
           drive.r.resp = errs.lookup(r_cur.kind, a);
-          if (drive.r.resp != RespOkay && sb != null) sb.cov.read_error(r_cur.kind, a, drive.r.resp);
+          if (drive.r.resp != RespOkay) begin
+            err_beats_sent[a] = err_beats_sent.exists(a) ? err_beats_sent[a] + 1 : 1;
+            if (sb != null) sb.cov.read_error(r_cur.kind, a, drive.r.resp);
+          end
           drive.r.data = mem.read_beat(a);
           if (r_cur.kind == KindRow) begin
             reg_now = find_region(a);

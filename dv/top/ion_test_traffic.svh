@@ -1123,3 +1123,161 @@
                  sb.by_ring[0][j].out_beats.size());
       end
     endtask
+
+    // Beat that holds an entry of an array, and the first beat at or after the entry
+    function addr_t beat_of(addr_t base, int unsigned entry_bytes, int unsigned entry);
+      addr_t a;
+      a = base + addr_t'(entry_bytes) * addr_t'(entry);
+      return {a[47:5], 5'b0};
+    endfunction
+
+    function addr_t beat_from(addr_t base, int unsigned entry_bytes, int unsigned entry);
+      addr_t a;
+      a = base + addr_t'(entry_bytes) * addr_t'(entry);
+      return (a[4:0] == 0) ? a : {a[47:5] + 43'd1, 5'b0};
+    endfunction
+
+    // Move a job's index and weight arrays so that an entry starts a beat of each
+    function void align_entries(ion_job_stim js, ion_job_desc d, int unsigned entry);
+      d.index_addr = alloc(4 * js.indices.size() + 64, 32) + 4 * ((8 - entry % 8) % 8);
+      d.weight_addr = alloc(2 * js.indices.size() + 64, 32) + 2 * ((16 - entry % 16) % 16);
+      foreach (js.indices[i]) begin
+        mem.write32(d.index_addr + 4 * i, js.indices[i]);
+        mem.write16(d.weight_addr + 2 * i, js.weights[i]);
+      end
+    endfunction
+
+    // Failed index and weight beats that no bag uses, each job alone on the ring
+    // Every case runs twice: once with the used entries ending on a beat boundary, so that a
+    // failed beat past them is the next one at the head of its buffer, and once with the arrays
+    // placed at random.
+    task test_meta_err_unused();
+      ion_version v;
+      logic [63:0] mask;
+      string names[7];
+      int unsigned modes[7];
+      int unsigned shapes[7][$];
+      int unsigned counts[7];
+      int unsigned used[7];
+      logic [31:0] want_status[7];
+      int unsigned want_written[7];
+      irq_enable = 32'h01FF_FFFF;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 4, 1);
+      v = make_version(47, 64, 3000, 128);
+      stage(v);
+      mask = 0;
+      mask[47] = 1;
+      commit(mask);
+      start_service();
+
+      // Cases and their outcomes by the specification's rule
+      names[0] = "decreasing offset at bag 2";
+      modes[0] = 0; shapes[0] = '{10, 10, 10}; counts[0] = 30; used[0] = 20;
+      want_status[0] = 32'h4; want_written[0] = 2;
+      names[1] = "decreasing offset at bag 2, weighted";
+      modes[1] = 1; shapes[1] = '{12, 9, 10}; counts[1] = 48; used[1] = 21;
+      want_status[1] = 32'h4; want_written[1] = 2;
+      names[2] = "bag 2 ends past the index count";
+      modes[2] = 0; shapes[2] = '{10, 10, 30}; counts[2] = 40; used[2] = 20;
+      want_status[2] = 32'h4; want_written[2] = 2;
+      names[3] = "entries past the last bag, max";
+      modes[3] = 2; shapes[3] = '{10, 10}; counts[3] = 40; used[3] = 20;
+      want_status[3] = 32'h0; want_written[3] = 2;
+      names[4] = "entries past the last bag, weighted";
+      modes[4] = 1; shapes[4] = '{10, 6}; counts[4] = 64; used[4] = 16;
+      want_status[4] = 32'h0; want_written[4] = 2;
+      names[5] = "offsets read error";
+      modes[5] = 0; shapes[5] = '{3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3}; counts[5] = 52;
+      want_status[5] = 32'h10;
+      names[6] = "failed beat holding the last entry used";
+      modes[6] = 0; shapes[6] = '{10, 10}; counts[6] = 40; used[6] = 20;
+      want_status[6] = 32'h10; want_written[6] = 1;
+
+      for (int job = 0; job < 14; job++) begin
+        int unsigned n;
+        bit aligned;
+        ion_job_stim js;
+        ion_job_desc d;
+        ion_job_rec rec;
+        int unsigned total;
+        int unsigned written;
+        addr_t failed[$];
+        longint unsigned start;
+        string placing;
+        n = job % 7;
+        aligned = (job < 7);
+        placing = aligned ? "used entries end on a beat" : "arrays placed at random";
+        js = fixed_job_stim(v.rows, modes[n], job % 2, shapes[n].size(), 1);
+        total = 0;
+        for (int b = 0; b < shapes[n].size(); b++) begin
+          js.bag_rows[b] = shapes[n][b];
+          js.offsets[b+1] = js.offsets[b] + shapes[n][b];
+          total += shapes[n][b];
+        end
+
+        // Let offsets decrease at bag 2 in the first two cases
+        if (n <= 1) js.offsets[3] = js.offsets[2] - 1;
+        js.num_indices = counts[n];
+        js.indices = new[(total > counts[n]) ? total : counts[n]];
+        js.weights = new[js.indices.size()];
+        foreach (js.indices[i]) begin
+          js.indices[i] = rng.range(0, v.rows - 1);
+          js.weights[i] = {rng.range(0, 1) == 1, 8'(rng.range(118, 132)), 7'(rng.next())};
+        end
+        d = place_job(js, 47, 64);
+
+        // Fail the offsets beat of the last offset; bags up to the first offset it holds run
+        if (n == 5) begin
+          addr_t beat;
+          int unsigned first_offset;
+          beat = beat_of(d.offsets_addr, 4, 12);
+          first_offset = (beat > d.offsets_addr) ? (beat - d.offsets_addr) / 4 : 0;
+          failed.push_back(beat);
+          used[5] = 3 * (first_offset - 1);
+          want_written[5] = first_offset - 1;
+        end
+        if (aligned) align_entries(js, d, used[n]);
+
+        // Fail the first index beat past the used entries, or the one holding the last used entry
+        if (n == 6) failed.push_back(beat_of(d.index_addr, 4, used[n] - 1));
+        else failed.push_back(beat_from(d.index_addr, 4, used[n]));
+        if (modes[n] == 1) failed.push_back(beat_from(d.weight_addr, 2, used[n]));
+        foreach (failed[i]) begin
+          errs.add(KindMeta, failed[i], failed[i] + 32, (i % 2 == 0) ? RespSlvErr : RespDecErr);
+        end
+        ion_log::check(beat_from(d.index_addr, 4, used[n]) <= d.index_addr + 4 * (counts[n] - 1),
+                       $sformatf("%s: the failed index beat lies past the index count", names[n]));
+        $display("[%0d] ring 0 index %0d: %s, mode %0d, %0d bags, %0d of %0d entries used, %0d failed beats, %s",
+                 sys.cycle, job, names[n], modes[n], shapes[n].size(), used[n], counts[n],
+                 failed.size(), placing);
+        post(0, d);
+
+        // Wait for the job, so that its metadata fetch runs alone
+        start = sys.cycle;
+        while (sb.next_cpl[0] <= job && sys.cycle - start < 100000) @(posedge sys.clk);
+        ion_log::check(sb.next_cpl[0] > job, $sformatf("%s: the job did not complete", names[n]));
+        if (sb.next_cpl[0] <= job) break;
+
+        // The engine read every failed beat, and the record follows the rule
+        foreach (failed[i]) begin
+          ion_log::check(axi.err_beats_sent.exists(failed[i]), $sformatf(
+                         "%s: failed beat 0x%012h was never read", names[n], failed[i]));
+        end
+        rec = sb.by_ring[0][job];
+        written = 0;
+        for (int b = 0; b < shapes[n].size(); b++) if (rec.out_beats.exists({b, 8'd0})) written++;
+        ion_log::check(rec.cand[0].status == want_status[n], $sformatf(
+                       "%s: the model expects status 0x%03h, the specification 0x%03h", names[n],
+                       rec.cand[0].status, want_status[n]));
+        ion_log::check(rec.record[0] == want_status[n] && rec.record[1] == 32'hFFFF_FFFF &&
+                       written == want_written[n], $sformatf(
+                       "%s: status 0x%03h first_bad_bag 0x%08h with %0d bags written, expected 0x%03h none %0d",
+                       names[n], rec.record[0], rec.record[1], written, want_status[n],
+                       want_written[n]));
+        $display("[%0d] ring 0 index %0d: status 0x%03h first_bad_bag 0x%08h, %0d bags written",
+                 sys.cycle, job, rec.record[0], rec.record[1], written);
+      end
+      wait_done();
+      sb.final_checks(1);
+    endtask

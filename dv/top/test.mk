@@ -12,6 +12,7 @@ TESTS += top-reset-ready
 TESTS += top-traffic-1 top-traffic-2 top-traffic-139 top-traffic-util
 TESTS += top-long-bag-follow top-long-bag-meta-err top-long-bag-meta-cases
 TESTS += top-nonfinite top-shapes top-error-kinds top-reg-events
+TESTS += top-meta-err-unused
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -139,6 +140,10 @@ top-error-kinds:
 # Refused register writes, a commit waiting for event queue room and an empty pop
 top-reg-events:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/reg-events,+test=reg_events +seed=89 +out=$(TOP_OUT)/reg-events,ion_top)
+
+# Failed index and weight beats that no bag uses, after bad offsets and past the last bag
+top-meta-err-unused:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,103,$(TOP_OUT)/meta-err-unused,+test=meta_err_unused +seed=103 +out=$(TOP_OUT)/meta-err-unused)
 
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
