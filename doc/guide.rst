@@ -69,6 +69,13 @@ work has completed, or abort it to cut its work short. Other rings keep
 running at full rate. Change a ring's base or size only while it is disabled
 and idle. Its indices then restart at zero.
 
+A drain waits only for the work that the engine has fetched. Descriptors that
+you post while the ring drains, or after it has drained, stay in the ring and
+do not clear the drained bit, and they are fetched when you clear the drain
+bit. Before you rebase or resize a drained ring, check that ``RING_CONS``
+equals ``RING_PROD``, because the rebase sets both to zero and the posted
+descriptors would never run.
+
 Rules that software keeps
 -------------------------
 

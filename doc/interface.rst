@@ -806,6 +806,16 @@ than the next cycle. The ring has that fetch outstanding from the cycle in
 which the write takes effect, so a drain written just after a doorbell sets the
 drain cause only once the read's jobs have completed.
 
+``RING_STATUS[1]`` reads 1 while the ring's drain or abort bit is set and the
+ring is idle, and 0 otherwise. The drain cause is set each time
+``RING_STATUS[1]`` rises. A descriptor that is posted but not fetched does not
+make the ring busy, so the producer index plays no part in either. A doorbell
+written while the drain or abort bit is set, before or after the ring has
+drained, therefore only updates ``RING_PROD``. It starts no fetch, does not
+delay or clear ``RING_STATUS[1]``, and neither sets the drain cause again nor
+clears it. Its descriptors wait in the ring, with ``RING_CONS`` behind
+``RING_PROD``, until you clear the bit.
+
 A write to ``RING_WEIGHT`` takes effect at the ring's next turn. Rebase and
 resize are accepted only while the ring is disabled and idle, as the ring
 register table states. None of these actions stalls another ring.
@@ -908,7 +918,7 @@ Requests that meet
        old or the new version, whole
    * - doorbell during pause, drain, abort or halt
      - the producer index is updated and fetch resumes once the ring may
-       fetch again
+       fetch again, and a drained ring stays drained, see `Rings`_
    * - register write during reset
      - not accepted, the port is not ready
    * - ``EVENT_POP`` on an empty queue

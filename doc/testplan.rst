@@ -205,6 +205,10 @@ exercise it and its cover points. The top-level tests are make targets named
      - ``top-ring-ops``, ``top-abort``, ``top-abort-commit``,
        ``test-ctrl``
      - ``ion_cg_ring_op.x_op_traffic``
+   * - Doorbell during and after a drain, and during an abort of an idle
+       ring, with the drained bit and the drain cause held
+     - ``top-drain-doorbell``, ``top-ref-model``
+     - ``ion_cg_ring_op.cp_op.doorbell_held``
    * - Rebase or resize of an enabled ring refused
      - ``top-ring-ops``, ``top-reg-events``
      - ``ion_cg_reg.cp_event.ring_write_refused``

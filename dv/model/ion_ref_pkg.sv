@@ -301,6 +301,70 @@ package ion_ref_pkg;
     endfunction
   endclass
 
+  // Host view of one ring: control bits, indices, drained status and drain cause
+  // Idle counts only fetched work, so the producer index never enters the drained status.
+  class ion_ring_ref;
+    logic [3:0] ctrl;
+    bit halted;
+    logic [15:0] prod;
+    logic [15:0] cons;
+    logic [15:0] cpl_idx;
+    bit drained;
+    bit drain_cause;
+
+    function new();
+      ctrl = 0;
+      halted = 0;
+      prod = 0;
+      cons = 0;
+      cpl_idx = 0;
+      drained = 0;
+      drain_cause = 0;
+    endfunction
+
+    function bit may_fetch();
+      return ctrl[0] && !ctrl[1] && !ctrl[2] && !ctrl[3] && !halted;
+    endfunction
+
+    // Recompute the drained status and set the cause on its rise
+    function void settle();
+      bit now;
+      now = (ctrl[2] || ctrl[3]) && (cons == cpl_idx);
+      if (now && !drained) drain_cause = 1;
+      drained = now;
+    endfunction
+
+    function void write_ctrl(logic [3:0] value);
+      ctrl = value;
+      settle();
+    endfunction
+
+    function void doorbell(logic [15:0] index);
+      prod = index;
+      settle();
+    endfunction
+
+    // Everything posted has been fetched, which happens only while the ring may fetch
+    function void fetched_all();
+      if (may_fetch()) cons = prod;
+      settle();
+    endfunction
+
+    function void completed(logic [15:0] index);
+      cpl_idx = index;
+      settle();
+    endfunction
+
+    function void clear_cause();
+      drain_cause = 0;
+    endfunction
+
+    // RING_STATUS bits 1 (drained) and 0 (idle) once fetch has settled
+    function logic [1:0] status();
+      return {drained, cons == cpl_idx};
+    endfunction
+  endclass
+
   class ion_ref_model;
 
     // Pool one bag into binary32 results

@@ -74,6 +74,7 @@ module tb_ion_ref;
     logic [31:0] row_value;
     logic [31:0] long_indices[$];
     logic [31:0] unused_indices[$];
+    ion_ring_ref ring;
 
     model = new();
 
@@ -229,6 +230,32 @@ module tb_ion_ref;
     x = run_job(mem, errs, v, 1, '{32'd0, 32'd6, 32'd17}, unused_indices, 32, 48'h8000);
     expect_word("failed weight beat of the last row", x.status, 32'h10);
     errs.clear();
+
+    // Check the drained status of a ring against doorbells
+    ring = new();
+    ring.write_ctrl(4'h1);
+    ring.doorbell(3);
+    ring.fetched_all();
+    expect_word("ring fetches while enabled", 32'(ring.cons), 3);
+    ring.write_ctrl(4'h5);
+    expect_word("draining with jobs open", 32'(ring.status()), 32'h0);
+    ring.doorbell(5);
+    ring.fetched_all();
+    expect_word("no fetch while draining", 32'(ring.cons), 3);
+    ring.completed(3);
+    expect_word("drained with a doorbell pending", 32'(ring.status()), 32'h3);
+    expect_word("drain cause", 32'(ring.drain_cause), 1);
+    ring.clear_cause();
+    ring.doorbell(6);
+    expect_word("doorbell after the drain keeps it", 32'(ring.status()), 32'h3);
+    expect_word("doorbell after the drain raises no cause", 32'(ring.drain_cause), 0);
+    ring.write_ctrl(4'h1);
+    expect_word("drained clears with the drain bit", 32'(ring.status()), 32'h1);
+    ring.fetched_all();
+    ring.completed(6);
+    expect_word("fetch resumes after the drain", 32'(ring.cons), 6);
+    ring.write_ctrl(4'h9);
+    expect_word("abort of an idle ring", {30'(ring.drain_cause), ring.status()}, 32'h7);
 
     v.valid = 0;
     x = run_job(mem, errs, v, 0, '{32'd0, 32'd1}, '{0}, 1);

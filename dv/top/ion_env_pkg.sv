@@ -1650,6 +1650,150 @@ package ion_env_pkg;
       sb.final_checks(1);
     endtask
 
+    // Compare a ring's indices, status and drain cause with the ring model
+    task check_ring_model(int r, ion_ring_ref model, string what);
+      logic [31:0] data;
+      drv.read(ring_reg(r, RingProd), data);
+      ion_log::check(data[15:0] == model.prod, $sformatf("%s: RING_PROD reads %0d, expected %0d",
+                                                         what, data[15:0], model.prod));
+      drv.read(ring_reg(r, RingCons), data);
+      ion_log::check(data[15:0] == model.cons, $sformatf("%s: RING_CONS reads %0d, expected %0d",
+                                                         what, data[15:0], model.cons));
+      drv.read(ring_reg(r, RingCplIdx), data);
+      ion_log::check(data[15:0] == model.cpl_idx, $sformatf(
+                     "%s: RING_CPL_IDX reads %0d, expected %0d", what, data[15:0], model.cpl_idx));
+      drv.read(ring_reg(r, RingStatus), data);
+      ion_log::check(data[1:0] == model.status(), $sformatf(
+                     "%s: RING_STATUS reads 0x%02h, expected drained %0d idle %0d", what, data,
+                     model.status() >> 1, model.status() & 1));
+      drv.read(RegIrqCause, data);
+      ion_log::check(data[8+r] == model.drain_cause && reg_vif.irq == model.drain_cause, $sformatf(
+                     "%s: drain cause %0d and irq_o %0d, expected %0d", what, data[8+r],
+                     reg_vif.irq, model.drain_cause));
+      $display("[%0d] %s: producer %0d, consumer %0d, completion %0d, drained %0d, drain cause %0d",
+               sys.cycle, what, model.prod, model.cons, model.cpl_idx, model.drained,
+               model.drain_cause);
+    endtask
+
+    // Wait until a ring's first jobs have their completion writes answered
+    task wait_ring_answered(int r, int unsigned count, string what);
+      longint unsigned start;
+      start = sys.cycle;
+      while (sb.cpl_b_count[r] < count && sys.cycle - start < 100000) @(posedge sys.clk);
+      ion_log::check(sb.cpl_b_count[r] == count, $sformatf(
+                     "%s: %0d of %0d completions answered", what, sb.cpl_b_count[r], count));
+      repeat (20) @(posedge sys.clk);
+    endtask
+
+    // Post jobs of four 60-row bags on ring 0 without ringing its doorbell
+    task post_drain_jobs(ion_version v, int count);
+      repeat (count) begin
+        ion_job_stim js;
+        ion_job_desc d;
+        js = fixed_job_stim(v.rows, rng.range(0, 2), rng.range(0, 1), 4, 60);
+        d = place_job(js, v.table_id, v.dim);
+        post(0, d, 0);
+      end
+    endtask
+
+    // Doorbells written during and after a drain, and during an abort of an idle ring
+    task test_drain_doorbell();
+      ion_version v;
+      ion_ring_ref model;
+      logic [63:0] mask;
+      logic [31:0] data;
+      model = new();
+      irq_enable = 32'h0000_0100;
+      drv.write(RegIrqEnable, irq_enable);
+      setup_ring(0, 4, 1);
+      model.write_ctrl(4'h1);
+      v = make_version(48, 64, 3000, 128);
+      stage(v);
+      mask = 0;
+      mask[48] = 1;
+      commit(mask);
+
+      // Post three long jobs and let the ring fetch them
+      $display("[%0d] posting three jobs on ring 0", sys.cycle);
+      post_drain_jobs(v, 3);
+      doorbell(0);
+      model.doorbell(16'(prod[0]));
+      drv.poll(ring_reg(0, RingCons), 32'hFFFF, prod[0], 100000, data);
+      model.fetched_all();
+
+      // Drain while the jobs run; the drained bit stays low
+      $display("[%0d] draining ring 0", sys.cycle);
+      drv.write(ring_reg(0, RingCtrl), 32'h5);
+      model.write_ctrl(4'h5);
+      drv.read(ring_reg(0, RingStatus), data);
+      model.completed(16'(sb.cpl_b_count[0]));
+      ion_log::check(sb.cpl_b_count[0] < 3, "the jobs completed before the drain was checked");
+      ion_log::check(data[1] == model.drained, $sformatf(
+                     "RING_STATUS reads 0x%02h while draining with jobs open", data));
+
+      // Ring the doorbell during the drain
+      post_drain_jobs(v, 2);
+      doorbell(0);
+      model.doorbell(16'(prod[0]));
+      ion_log::check(sb.cpl_b_count[0] < 3, "the jobs completed before the doorbell in the drain");
+      $display("[%0d] doorbell to %0d during the drain, %0d jobs answered", sys.cycle, prod[0],
+               sb.cpl_b_count[0]);
+
+      // The drain ends with the fetched jobs; the new ones stay posted
+      wait_ring_answered(0, model.cons, "drain");
+      model.completed(16'(sb.cpl_b_count[0]));
+      drv.poll(ring_reg(0, RingStatus), 32'h2, 32'h2, 100000, data);
+      check_ring_model(0, model, "drained after a doorbell in the drain");
+      drv.write(RegIrqCause, 32'h100);
+      model.clear_cause();
+      check_ring_model(0, model, "drain cause cleared");
+
+      // Ring the doorbell after the drain
+      post_drain_jobs(v, 1);
+      doorbell(0);
+      model.doorbell(16'(prod[0]));
+      repeat (3000) @(posedge sys.clk);
+      check_ring_model(0, model, "doorbell after the drain");
+
+      // Clear the drain; fetch resumes and no drain cause follows
+      $display("[%0d] clearing the drain of ring 0", sys.cycle);
+      drv.write(ring_reg(0, RingCtrl), 32'h1);
+      model.write_ctrl(4'h1);
+      drv.read(ring_reg(0, RingStatus), data);
+      ion_log::check(data[1] == model.drained, $sformatf(
+                     "RING_STATUS reads 0x%02h after the drain bit was cleared", data));
+      drv.poll(ring_reg(0, RingCons), 32'hFFFF, prod[0], 100000, data);
+      model.fetched_all();
+      wait_ring_answered(0, model.cons, "jobs posted in and after the drain");
+      model.completed(16'(sb.cpl_b_count[0]));
+      check_ring_model(0, model, "jobs posted in and after the drain completed");
+
+      // Abort the idle ring, then ring the doorbell
+      $display("[%0d] aborting idle ring 0", sys.cycle);
+      drv.write(ring_reg(0, RingCtrl), 32'h9);
+      model.write_ctrl(4'h9);
+      repeat (20) @(posedge sys.clk);
+      check_ring_model(0, model, "abort of the idle ring");
+      drv.write(RegIrqCause, 32'h100);
+      model.clear_cause();
+      post_drain_jobs(v, 1);
+      doorbell(0);
+      model.doorbell(16'(prod[0]));
+      repeat (2000) @(posedge sys.clk);
+      check_ring_model(0, model, "doorbell during the abort");
+
+      // Clear the abort; the job is fetched and runs normally
+      drv.write(ring_reg(0, RingCtrl), 32'h1);
+      model.write_ctrl(4'h1);
+      drv.poll(ring_reg(0, RingCons), 32'hFFFF, prod[0], 100000, data);
+      model.fetched_all();
+      wait_ring_answered(0, model.cons, "job posted during the abort");
+      model.completed(16'(sb.cpl_b_count[0]));
+      check_ring_model(0, model, "job posted during the abort completed");
+      wait_done();
+      sb.final_checks(1);
+    endtask
+
     // Jobs on invalid and removed tables wait behind a long job on their ring
     task test_invalid_behind_long();
       ion_version v_long;
@@ -2320,6 +2464,7 @@ package ion_env_pkg;
         "error_kinds": test_error_kinds();
         "reg_events": test_reg_events();
         "meta_err_unused": test_meta_err_unused();
+        "drain_doorbell": test_drain_doorbell();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

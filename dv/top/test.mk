@@ -12,7 +12,7 @@ TESTS += top-reset-ready
 TESTS += top-traffic-1 top-traffic-2 top-traffic-139 top-traffic-util
 TESTS += top-long-bag-follow top-long-bag-meta-err top-long-bag-meta-cases
 TESTS += top-nonfinite top-shapes top-error-kinds top-reg-events
-TESTS += top-meta-err-unused
+TESTS += top-meta-err-unused top-drain-doorbell
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -144,6 +144,10 @@ top-reg-events:
 # Failed index and weight beats that no bag uses, after bad offsets and past the last bag
 top-meta-err-unused:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,103,$(TOP_OUT)/meta-err-unused,+test=meta_err_unused +seed=103 +out=$(TOP_OUT)/meta-err-unused)
+
+# Doorbells written during and after a drain, and during an abort of an idle ring
+top-drain-doorbell:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,107,$(TOP_OUT)/drain-doorbell,+test=drain_doorbell +seed=107 +out=$(TOP_OUT)/drain-doorbell,ion_top)
 
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
