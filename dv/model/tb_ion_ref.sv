@@ -73,6 +73,8 @@ module tb_ion_ref;
     ion_job_expect x;
     logic [31:0] row_value;
     logic [31:0] long_indices[$];
+    logic [31:0] unused_indices[$];
+    ion_ring_ref ring;
 
     model = new();
 
@@ -205,6 +207,55 @@ module tb_ion_ref;
     expect_word("weight error in a long weighted bag", x.status, 32'h10);
     expect_word("long weighted bag is discarded", x.written[0], 0);
     errs.clear();
+
+    // Check failed metadata beats that no bag uses
+    for (int i = 0; i < 32; i++) unused_indices.push_back(i % 10);
+    errs.add(KindMeta, 48'h2000 + 4 * 8, 48'h2000 + 4 * 16, 2'b10);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd2, 32'd1}, unused_indices, 16);
+    expect_word("failed beat past a decreasing offset", x.status, 32'h4);
+    expect_word("bag before a decreasing offset", {31'(x.written[1]), x.written[0]}, 1);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4, 32'd20}, unused_indices, 16);
+    expect_word("failed beat before an offset past the count", x.status, 32'h4);
+    x = run_job(mem, errs, v, 2, '{32'd0, 32'd4, 32'd8}, unused_indices, 16);
+    expect_word("failed beat past the last bag", x.status, 32'h0);
+    expect_word("bags before an unused failed beat", {31'(x.written[1]), x.written[0]}, 3);
+    expect_word("unused failed beat poisons nothing", x.first_bad_bag, 32'hFFFF_FFFF);
+    x = run_job(mem, errs, v, 0, '{32'd0, 32'd4, 32'd9}, unused_indices, 16);
+    expect_word("failed beat holding the last entry", x.status, 32'h10);
+    expect_word("last bag on a failed beat is discarded", {31'(x.written[1]), x.written[0]}, 1);
+    errs.clear();
+    errs.add(KindMeta, 48'h8000 + 2 * 16, 48'h8000 + 2 * 32, 2'b11);
+    x = run_job(mem, errs, v, 1, '{32'd0, 32'd6, 32'd16}, unused_indices, 32, 48'h8000);
+    expect_word("failed weight beat past the last bag", x.status, 32'h0);
+    x = run_job(mem, errs, v, 1, '{32'd0, 32'd6, 32'd17}, unused_indices, 32, 48'h8000);
+    expect_word("failed weight beat of the last row", x.status, 32'h10);
+    errs.clear();
+
+    // Check the drained status of a ring against doorbells
+    ring = new();
+    ring.write_ctrl(4'h1);
+    ring.doorbell(3);
+    ring.fetched_all();
+    expect_word("ring fetches while enabled", 32'(ring.cons), 3);
+    ring.write_ctrl(4'h5);
+    expect_word("draining with jobs open", 32'(ring.status()), 32'h0);
+    ring.doorbell(5);
+    ring.fetched_all();
+    expect_word("no fetch while draining", 32'(ring.cons), 3);
+    ring.completed(3);
+    expect_word("drained with a doorbell pending", 32'(ring.status()), 32'h3);
+    expect_word("drain cause", 32'(ring.drain_cause), 1);
+    ring.clear_cause();
+    ring.doorbell(6);
+    expect_word("doorbell after the drain keeps it", 32'(ring.status()), 32'h3);
+    expect_word("doorbell after the drain raises no cause", 32'(ring.drain_cause), 0);
+    ring.write_ctrl(4'h1);
+    expect_word("drained clears with the drain bit", 32'(ring.status()), 32'h1);
+    ring.fetched_all();
+    ring.completed(6);
+    expect_word("fetch resumes after the drain", 32'(ring.cons), 6);
+    ring.write_ctrl(4'h9);
+    expect_word("abort of an idle ring", {30'(ring.drain_cause), ring.status()}, 32'h7);
 
     v.valid = 0;
     x = run_job(mem, errs, v, 0, '{32'd0, 32'd1}, '{0}, 1);
