@@ -244,6 +244,10 @@ exercise it and its cover points. The top-level tests are make targets named
    * - Read data utilization and the cost of commits
      - ``top-util``
      - none
+   * - Read data share of rings 0 to 6 while ring 7, fed with small jobs,
+       is paused, drained, rebased and resized, and doorbells during a drain
+     - ``top-traffic-util``
+     - none
    * - AXI4 burst rules, handshakes and quiet ports in reset
      - every top-level test (assertions in ``tb_ion_top``)
      - ``ion_w_stall``, ``ion_row_ar_stall``

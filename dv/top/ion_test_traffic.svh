@@ -43,9 +43,27 @@
     addr_t mon_skip_lo;
     addr_t mon_skip_hi;
     longint unsigned mon_other[$];
-    longint unsigned mon_all[$];
+    longint unsigned mon_ring7[$];
+    longint unsigned mon_ring7_idle[$];
     bit mon_on;
-    longint unsigned op_done_cycles[$];
+
+    // Ring 7 of the utilization passes, with its own job stream and memory region
+    typedef struct {
+      string name;
+      longint unsigned start;
+      longint unsigned finish;
+      int unsigned pending;
+      int unsigned unfetched;
+      int unsigned held;
+    } ring7_op_t;
+    ring7_op_t ring7_ops[$];
+    string ring7_ops_note;
+    ion_rng ring7_rng;
+    addr_t ring7_free;
+    int unsigned ring7_rows;
+    int unsigned ring7_posted;
+    int unsigned pause_waiting;
+    int unsigned drain_waiting;
 
     function void count_op(string what);
       op_count[what] = op_count.exists(what) ? op_count[what] + 1 : 1;
@@ -346,6 +364,7 @@
       drv.read(ring_reg(r, RingCons), cons_a);
       repeat (hold) @(posedge sys.clk);
       drv.read(ring_reg(r, RingCons), cons_b);
+      pause_waiting = (rung[r] - cons_b[15:0]) & 16'hFFFF;
       ion_log::check(cons_a[15:0] == cons_b[15:0], $sformatf(
                      "ring %0d consumer index moved from %0d to %0d while paused", r, cons_a[15:0],
                      cons_b[15:0]));
@@ -353,10 +372,11 @@
       count_op("pause");
     endtask
 
-    task traffic_drain(int r);
+    // Drain a ring; with keep_posting the host goes on posting and ringing while it drains
+    task traffic_drain(int r, bit keep_posting = 0);
       logic [31:0] data;
       logic [31:0] cons;
-      close_ring(r);
+      if (!keep_posting) close_ring(r);
       cause_seen[8+r] = 0;
       drv.write(ring_reg(r, RingCtrl), 32'h5);
       drv.poll(ring_reg(r, RingStatus), 32'h3, 32'h3, 400000, data);
@@ -366,8 +386,17 @@
                      "ring %0d drained with consumer %0d and completion index %0d", r, cons[15:0],
                      data[15:0]));
       wait_cause(8 + r, $sformatf("drain of ring %0d", r));
+
+      // Check that descriptors rung during the drain stay unfetched until it is cleared
+      if (keep_posting) begin
+        drain_waiting = (rung[r] - cons[15:0]) & 16'hFFFF;
+        drv.read(ring_reg(r, RingCons), data);
+        ion_log::check(data[15:0] == cons[15:0], $sformatf(
+                       "ring %0d consumer index moved from %0d to %0d while drained", r, cons[15:0],
+                       data[15:0]));
+      end
       drv.write(ring_reg(r, RingCtrl), 32'h1);
-      ring_closed[r] = 0;
+      if (!keep_posting) ring_closed[r] = 0;
       count_op("drain");
     endtask
 
@@ -751,14 +780,100 @@
             mon_sent[id]++;
           end
           if (mon_on) begin
-            mon_all.push_back(sys.cycle);
             if (a < mon_skip_lo || a >= mon_skip_hi) mon_other.push_back(sys.cycle);
+            else mon_ring7.push_back(sys.cycle);
           end
         end
+
+        // Note the cycles in which ring 7 holds no posted job that is still to complete
+        if (mon_on && prod[7] == sb.next_cpl[7]) mon_ring7_idle.push_back(sys.cycle);
       end
     endtask
 
-    // Pause, drain, rebase and resize ring 7 over and over
+    // Make ring 7's next small job from its own random numbers and memory region, so that the
+    // n-th job of ring 7 is the same in both passes however many jobs each pass posts
+    function ion_job_desc ring7_job(output int unsigned fill);
+      ion_rng main_rng;
+      addr_t main_free;
+      ion_job_stim js;
+      ion_job_desc d;
+      main_rng = rng;
+      main_free = next_free;
+      rng = ring7_rng;
+      next_free = ring7_free;
+      js = new_job_stim(ring7_rows);
+      js.srandom(rng.next());
+      js.big_bag_pct = 0;
+      js.min_bag = 1;
+      js.max_bag = 6;
+      js.max_bags = 2;
+      if (!js.randomize()) ion_log::fail("job randomize failed");
+      d = place_job(js, 8, 64);
+      fill = rng.next();
+      ring7_free = next_free;
+      rng = main_rng;
+      next_free = main_free;
+      return d;
+    endfunction
+
+    // Post a job made before the run and ring the doorbell; the caller has checked for room
+    task util_post(int r, ion_job_desc d, int unsigned fill);
+      ion_version cands[$];
+      d.store(mem, ring_desc[r] + (prod[r] % ring_size[r]) * 64, fill);
+      candidates(d.table_id, cands);
+      void'(sb.add_job(r, prod[r], errs, cands, 0));
+      prod[r]++;
+      doorbell(r);
+    endtask
+
+    // Post a small job on ring 7 whenever it is open and the host has read enough records
+    // for a slot to be free, paused or not
+    task ring7_poster();
+      traffic_threads++;
+      while (!traffic_stop) begin
+        ion_job_desc d;
+        int unsigned fill;
+        read_records();
+        if (!ring_used[7] || ring_closed[7] || prod[7] - records_read[7] >= ring_size[7]) begin
+          repeat (20) @(posedge sys.clk);
+          continue;
+        end
+        posting_ring = 7;
+        d = ring7_job(fill);
+        util_post(7, d, fill);
+        posting_ring = -1;
+        ring7_posted++;
+      end
+      traffic_threads--;
+    endtask
+
+    // Note what ring 7 holds as an operation starts: posted jobs whose completion record is
+    // not yet written, and how many of their descriptors the engine has not fetched
+    task ring7_op_begin(string name);
+      ring7_op_t op;
+      logic [31:0] cons;
+      int unsigned posted;
+      int waiting;
+      op.name = name;
+      op.start = sys.cycle;
+      posted = prod[7];
+      op.pending = posted - sb.next_cpl[7];
+      drv.read(ring_reg(7, RingCons), cons);
+
+      // Indices restart at zero on every rebase, so they never wrap here
+      waiting = int'(posted) - int'(cons[15:0]);
+      op.unfetched = waiting > 0 ? waiting : 0;
+      op.held = 0;
+      ring7_ops.push_back(op);
+    endtask
+
+    task ring7_op_end(int unsigned held);
+      ring7_ops[ring7_ops.size() - 1].finish = sys.cycle;
+      ring7_ops[ring7_ops.size() - 1].held = held;
+    endtask
+
+    // Pause, drain, rebase and resize ring 7 over and over, while the host goes on posting to
+    // it through each pause and drain
     task ring7_cycle();
       int unsigned size_log2;
       traffic_threads++;
@@ -766,34 +881,50 @@
       while (!traffic_stop) begin
         repeat (ops_rng.range(300, 1200)) @(posedge sys.clk);
         if (traffic_stop) break;
+        ring7_op_begin("pause");
         traffic_pause(7, ops_rng.range(300, 1500));
-        op_done_cycles.push_back(sys.cycle);
+        ring7_op_end(pause_waiting);
         if (traffic_stop) break;
-        traffic_drain(7);
-        op_done_cycles.push_back(sys.cycle);
+        ring7_op_begin("drain");
+        traffic_drain(7, 1);
+        ring7_op_end(drain_waiting);
         size_log2 = size_log2 == 3 ? 2 : 3;
+        ring7_op_begin(size_log2 == 3 ? "rebase" : "resize");
         traffic_rebase(7, size_log2 == 3, size_log2);
-        op_done_cycles.push_back(sys.cycle);
+        ring7_op_end(0);
       end
       traffic_threads--;
     endtask
 
-    // One pass of the utilization load on rings 0 to 6, with ring 7 changed or left alone
-    task traffic_util_pass(bit change_ring7, output real util_other, output real util_all,
-                           output string window);
+    // Count the cycles of a list that fall in [lo, hi)
+    function int unsigned count_in(ref longint unsigned cycles[$], input longint unsigned lo,
+                                   input longint unsigned hi);
+      count_in = 0;
+      foreach (cycles[i]) if (cycles[i] >= lo && cycles[i] < hi) count_in++;
+    endfunction
+
+    // One pass of the utilization load on rings 0 to 6 beside a steady stream of small jobs on
+    // ring 7, which is either left alone or changed over and over
+    task traffic_util_pass(bit change_ring7, output real util_other, output real util_free,
+                           output real ring7_share, output string window, output string ring7_note);
       ion_version tabs[$];
       ion_version v7;
       ion_job_desc main_jobs[$];
-      ion_job_desc pool[$];
+      int unsigned main_fill[$];
+      int unsigned main_next[7];
+      int unsigned main_posted;
       logic [63:0] mask;
+      logic [31:0] data;
+      logic [31:0] cons;
       int unsigned jobs;
       int unsigned lo;
       int unsigned hi;
-      int unsigned all_beats;
-      int unsigned ops_inside;
+      int unsigned ring7_beats;
+      int unsigned ring7_idle;
+      int unsigned ring7_done;
       longint unsigned c_lo;
       longint unsigned c_hi;
-      if (!$value$plusargs("util_jobs=%d", jobs)) jobs = 21;
+      if (!$value$plusargs("util_jobs=%d", jobs)) jobs = 63;
       foreach (records_read[r]) begin
         records_read[r] = 0;
         desc_err_at[r].delete();
@@ -835,8 +966,12 @@
       commit(mask);
       mon_skip_lo = v7.base;
       mon_skip_hi = v7.base + addr_t'(v7.rows) * v7.stride;
+      ring7_rows = v7.rows;
+      ring7_rng = new(seed * 17 + 11);
+      ring7_free = 48'h0E00_0000_0000;
+      ring7_posted = 0;
 
-      // Make every job before the run, so that both passes get the same stimulus
+      // Make every job of rings 0 to 6 before the run, so that both passes get the same stimulus
       for (int n = 0; n < jobs; n++) begin
         ion_job_stim js;
         ion_version v;
@@ -858,38 +993,49 @@
           if (!js.randomize()) ion_log::fail("job randomize failed");
         end
         main_jobs.push_back(place_job(js, v.table_id, v.dim));
-      end
-      for (int n = 0; n < 2; n++) begin
-        ion_job_stim js;
-        js = new_job_stim(v7.rows);
-        js.srandom(rng.next());
-        js.big_bag_pct = 0;
-        js.min_bag = 5;
-        js.max_bag = 30;
-        js.max_bags = 2;
-        if (!js.randomize()) ion_log::fail("job randomize failed");
-        pool.push_back(place_job(js, 8, 64));
+        main_fill.push_back(rng.next());
       end
 
       start_service();
-      mon_all.delete();
       mon_other.delete();
-      op_done_cycles.delete();
+      mon_ring7.delete();
+      mon_ring7_idle.delete();
+      ring7_ops.delete();
       mon_on = 1;
       traffic_stop = 0;
 
-      // Ring 7 runs two small jobs first, then is left alone or changed over and over
-      foreach (pool[n]) post(7, pool[n], n == pool.size() - 1);
+      // Feed ring 7 from the start, and change it over and over in the second pass
+      fork
+        ring7_poster();
+      join_none
       if (change_ring7) begin
         fork
           ring7_cycle();
         join_none
       end
-      for (int n = 0; n < jobs; n++) begin
-        post(n % 7, main_jobs[n], 0);
-        if (n % 7 == 6) for (int r = 0; r < 7; r++) doorbell(r);
+
+      // Hold one job on each of rings 0 to 6 and post the ring's next job once the host has
+      // read the last one's record. A deeper backlog would hold ring 7's jobs, which complete
+      // in admission order behind it, for most of the pass.
+      foreach (main_next[r]) main_next[r] = r;
+      main_posted = 0;
+      sb.last_progress = sys.cycle;
+      while (main_posted < jobs) begin
+        read_records();
+        for (int r = 0; r < 7; r++) begin
+          if (main_next[r] < jobs && records_read[r] == prod[r]) begin
+            util_post(r, main_jobs[main_next[r]], main_fill[main_next[r]]);
+            main_next[r] += 7;
+            main_posted++;
+          end
+        end
+        repeat (20) @(posedge sys.clk);
+        if (sys.cycle - sb.last_progress > progress_limit) begin
+          report_stall();
+          $fatal(1, "rings 0 to 6: no progress for %0d cycles with %0d of %0d jobs posted",
+                 progress_limit, main_posted, jobs);
+        end
       end
-      for (int r = 0; r < 7; r++) doorbell(r);
 
       // Wait for rings 0 to 6, then stop ring 7's threads
       sb.last_progress = sys.cycle;
@@ -905,55 +1051,151 @@
       traffic_stop = 1;
       while (traffic_threads != 0) @(posedge sys.clk);
       mon_on = 0;
+
+      // Let ring 7 complete every posted job, then drain it and leave it drained
       if (rung[7] != prod[7]) doorbell(7);
+      sb.last_progress = sys.cycle;
+      while (sb.next_cpl[7] != prod[7]) begin
+        repeat (100) @(posedge sys.clk);
+        if (sys.cycle - sb.last_progress > progress_limit) begin
+          report_stall();
+          $fatal(1, "ring 7: no progress for %0d cycles", progress_limit);
+        end
+      end
+      cause_seen[15] = 0;
+      drv.write(ring_reg(7, RingCtrl), 32'h5);
+      drv.poll(ring_reg(7, RingStatus), 32'h3, 32'h3, 20000, data);
+      drv.read(ring_reg(7, RingCons), cons);
+      drv.read(ring_reg(7, RingCplIdx), data);
+      ion_log::check(cons[15:0] == 16'(prod[7]) && data[15:0] == 16'(prod[7]), $sformatf(
+                     "ring 7 drained at the end with consumer %0d and completion index %0d, %0d posted",
+                     cons[15:0], data[15:0], prod[7]));
+      wait_cause(15, "last drain of ring 7");
       wait_done();
       sb.final_checks(1);
 
-      // Middle 80% of the row beats of rings 0 to 6, as top-util takes them
+      // Take the middle 80% of the row beats of rings 0 to 6, as top-util does
       if (mon_other.size() < 100) $fatal(1, "only %0d row beats of rings 0 to 6", mon_other.size());
       lo = mon_other.size() / 10;
       hi = mon_other.size() * 9 / 10;
       c_lo = mon_other[lo];
       c_hi = mon_other[hi];
-      all_beats = 0;
-      foreach (mon_all[i]) if (mon_all[i] >= c_lo && mon_all[i] < c_hi) all_beats++;
-      ops_inside = 0;
-      foreach (op_done_cycles[i]) if (op_done_cycles[i] >= c_lo && op_done_cycles[i] < c_hi) ops_inside++;
+      ring7_beats = count_in(mon_ring7, c_lo, c_hi);
+      ring7_idle = count_in(mon_ring7_idle, c_lo, c_hi);
       util_other = real'(hi - lo) / real'(c_hi - c_lo);
-      util_all = real'(all_beats) / real'(c_hi - c_lo);
+      util_free = real'(hi - lo) / real'(c_hi - c_lo - ring7_beats);
+      ring7_share = real'(ring7_beats) / real'(c_hi - c_lo);
       window = $sformatf("beats %0d to %0d of %0d of rings 0 to 6, cycles %0d to %0d", lo, hi,
                          mon_other.size(), c_lo, c_hi);
-      $display("[%0d] rings 0 to 6: %0d row beats in %0d read-channel cycles = %.2f%%, all rows %.2f%% (window: %s), ring 7 changes finished in the window %0d",
-               sys.cycle, hi - lo, c_hi - c_lo, util_other * 100.0, util_all * 100.0, window,
-               ops_inside);
+      ring7_done = 0;
+      foreach (sb.jobs[k]) if (sb.jobs[k].ring == 7 && sb.jobs[k].done) ring7_done++;
+      ring7_note = $sformatf("%0d jobs posted and %0d completed, %0d row beats in the window, no posted job to complete in %0d of the window's %0d cycles",
+                             ring7_posted, ring7_done, ring7_beats, ring7_idle, c_hi - c_lo);
+      $display("[%0d] rings 0 to 6: %0d row beats in %0d read-channel cycles = %.2f%%, %.2f%% of the cycles without ring 7 row data (window: %s); ring 7: %s",
+               sys.cycle, hi - lo, c_hi - c_lo, util_other * 100.0, util_free * 100.0, window,
+               ring7_note);
+      ion_log::check(ring7_done == ring7_posted && ring7_posted > 0, $sformatf(
+                     "%0d ring 7 jobs posted, %0d completed", ring7_posted, ring7_done));
+
+      // Left alone, ring 7 can empty only when its jobs all complete before the host refills
+      // it, which a job's several memory latencies rule out, so allow 1% of the window
+      if (!change_ring7) begin
+        ion_log::check(ring7_idle * 100 <= c_hi - c_lo, $sformatf(
+                       "ring 7 held no posted job in %0d of the window's %0d cycles", ring7_idle,
+                       c_hi - c_lo));
+      end
+
+      // Ring 7 operations that started in the window, and what they found on the ring
       if (change_ring7) begin
-        ion_log::check(ops_inside >= 6, $sformatf("only %0d ring 7 changes finished in the window",
-                                                  ops_inside));
+        int unsigned total;
+        int unsigned found;
+        int unsigned waiting;
+        int unsigned fetched_open;
+        int unsigned held;
+        int unsigned kind_total[string];
+        int unsigned kind_found[string];
+        string kinds;
+        total = 0;
+        found = 0;
+        waiting = 0;
+        fetched_open = 0;
+        held = 0;
+        foreach (ring7_ops[i]) begin
+          ring7_op_t op;
+          op = ring7_ops[i];
+          $display("ring 7 %s from cycle %0d to %0d: %0d posted jobs to complete, %0d of them not fetched%s",
+                   op.name, op.start, op.finish, op.pending, op.unfetched,
+                   op.name == "pause" ? $sformatf(", %0d descriptors held back", op.held) :
+                   op.name == "drain" ? $sformatf(", %0d descriptors left waiting", op.held) : "");
+          if (op.start < c_lo || op.start >= c_hi) continue;
+          total++;
+          if (!kind_total.exists(op.name)) begin
+            kind_total[op.name] = 0;
+            kind_found[op.name] = 0;
+          end
+          kind_total[op.name]++;
+          if (op.pending != 0) begin
+            found++;
+            kind_found[op.name]++;
+          end
+          if (op.unfetched != 0) waiting++;
+          if (op.pending > op.unfetched) fetched_open++;
+          if (op.held != 0) held++;
+        end
+        kinds = "";
+        foreach (kind_total[k]) kinds = {kinds, $sformatf("%s %0d of %0d, ", k, kind_found[k],
+                                                          kind_total[k])};
+        ring7_ops_note = $sformatf("%0d of %0d ring 7 operations that started in the window found posted jobs to complete (%s%0d with descriptors not fetched, %0d with fetched jobs open, %0d pauses or drains that held descriptors back)",
+                                   found, total, kinds, waiting, fetched_open, held);
+        $display("[%0d] %s", sys.cycle, ring7_ops_note);
+
+        // The host refills ring 7 within its polling time, and a job of ring 7 takes several
+        // memory latencies to complete, so every pause and drain must find work. A rebase can
+        // find the ring empty when the host had no free slot to post into until the drain
+        // before it ended, so rebases count only toward the total. Six is two full rounds.
+        foreach (kind_total[k]) begin
+          if (k == "pause" || k == "drain") begin
+            ion_log::check(kind_found[k] == kind_total[k], $sformatf(
+                           "only %0d of %0d ring 7 %ss in the window found posted jobs", kind_found[k],
+                           kind_total[k], k));
+          end
+        end
+        ion_log::check(found >= 6, $sformatf(
+                       "only %0d ring 7 operations in the window found posted jobs, fewer than 6",
+                       found));
       end
     endtask
 
-    // Row-data share of the other rings with and without ring 7 changed over and over
+    // Row data share of rings 0 to 6 beside ring 7 left alone, then changed over and over
     task test_traffic_util();
       real plain_other;
-      real plain_all;
+      real plain_free;
+      real plain_ring7;
       real changed_other;
-      real changed_all;
+      real changed_free;
+      real changed_ring7;
       string plain_window;
       string changed_window;
+      string plain_note;
+      string changed_note;
       fork
         read_monitor();
       join_none
-      traffic_util_pass(0, plain_other, plain_all, plain_window);
+      traffic_util_pass(0, plain_other, plain_free, plain_ring7, plain_window, plain_note);
       reset_dut(10, 0);
-      traffic_util_pass(1, changed_other, changed_all, changed_window);
+      traffic_util_pass(1, changed_other, changed_free, changed_ring7, changed_window, changed_note);
       $display("traffic-util: rings 0 to 6 row data share %.2f%% with ring 7 left alone (%s), %.2f%% with ring 7 paused, drained, rebased and resized over and over (%s), a difference of %.2f points",
                plain_other * 100.0, plain_window, changed_other * 100.0, changed_window,
                (plain_other - changed_other) * 100.0);
-      $display("traffic-util: all row data %.2f%% and %.2f%%; ring 7 changes: pause %0d, drain %0d, rebase %0d, resize %0d",
-               plain_all * 100.0, changed_all * 100.0, op_count.exists("pause") ? op_count["pause"] : 0,
+      $display("traffic-util: ring 7 row data share %.2f%% and %.2f%%; rings 0 to 6 over the cycles without ring 7 row data %.2f%% and %.2f%%",
+               plain_ring7 * 100.0, changed_ring7 * 100.0, plain_free * 100.0, changed_free * 100.0);
+      $display("traffic-util: ring 7 left alone: %s", plain_note);
+      $display("traffic-util: ring 7 changed: %s", changed_note);
+      $display("traffic-util: ring 7 changes: pause %0d, drain %0d, rebase %0d, resize %0d; %s",
+               op_count.exists("pause") ? op_count["pause"] : 0,
                op_count.exists("drain") ? op_count["drain"] : 0,
                op_count.exists("rebase") ? op_count["rebase"] : 0,
-               op_count.exists("resize") ? op_count["resize"] : 0);
+               op_count.exists("resize") ? op_count["resize"] : 0, ring7_ops_note);
       ion_log::check(plain_other - changed_other <= 0.02 && changed_other - plain_other <= 0.02,
                      $sformatf("ring 7 changes moved the other rings' row data share by %.2f points, more than 2",
                                (plain_other - changed_other) * 100.0));

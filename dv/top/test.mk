@@ -105,7 +105,8 @@ top-traffic-1:
 top-traffic-2:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,79,$(TOP_OUT)/traffic-2,+test=traffic +seed=79 +out=$(TOP_OUT)/traffic-2 $(TRAFFIC_ARGS),ion_top)
 
-# Row data share of rings 0 to 6 with ring 7 left alone, then paused, drained, rebased and resized
+# Row data share of rings 0 to 6 beside a stream of small jobs on ring 7, left alone, then paused,
+# drained, rebased and resized over and over
 top-traffic-util:
 	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util)
 
