@@ -32,14 +32,15 @@ module ion_stream
   ion_stream_job_t                  staged_job;
 
   // Job queue
-  ion_stream_job_t                  jobs            [JobQueueDepth];
-  array_marks_t                     end_marks       [JobQueueDepth];
+  ion_stream_job_t                  jobs               [JobQueueDepth];
+  array_marks_t                     end_marks          [JobQueueDepth];
   job_ptr_t                         write_ptr;
   job_ptr_t                         walk_ptr;
   job_ptr_t                         fetch_ptr;
   job_count_t                       job_count;
   job_count_t                       fetch_count;
   logic                             fetch_job_valid;
+  logic                             fetch_on_walk;
   logic                             fetch_next;
   logic                             fetch_abandon;
   logic                             fetch_advance;
@@ -52,12 +53,14 @@ module ion_stream
   logic             [NumArrays-1:0] buffer_in_ready;
   logic             [NumArrays-1:0] buffer_valid;
   logic             [NumArrays-1:0] buffer_pop;
-  ion_meta_beat_t                   buffer_head     [    NumArrays];
+  ion_meta_beat_t                   buffer_head        [    NumArrays];
   array_counts_t                    buffer_count;
   array_marks_t                     issued;
   array_marks_t                     popped;
   array_marks_t                     drop_left;
   array_marks_t                     drop_target;
+  array_marks_t                     target_left;
+  array_marks_t                     target_left_popped;
   logic             [NumArrays-1:0] drop_pop;
   logic             [NumArrays-1:0] walk_pop;
   logic             [NumArrays-1:0] head_valid;
@@ -135,7 +138,8 @@ module ion_stream
   // fetcher still works on it is abandoned and the fetcher moves on with it.
   assign fetch_job_valid = (fetch_count != '0);
   assign walk_job_valid  = (job_count != '0);
-  assign fetch_abandon   = walk_done && (fetch_count == job_count);
+  assign fetch_on_walk   = (fetch_count == job_count);
+  assign fetch_abandon   = walk_done && fetch_on_walk;
   assign fetch_advance   = fetch_next || fetch_abandon;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,12 +247,16 @@ module ion_stream
   // Each array counts the beats that it has popped. When the walk finishes a job,
   // every beat issued for that job and not yet popped is dropped as it reaches
   // the head, and the next job sees its own beats only after that.
-  assign drop_target = fetch_abandon ? issued : end_marks[walk_ptr];
+  // The job end and the walk's pop come late in the cycle, so the count left
+  // to drop is formed ahead for both pop cases and they only select it.
+  assign drop_target = fetch_on_walk ? issued : end_marks[walk_ptr];
 
   for (genvar array = 0; array < NumArrays; array++) begin : gen_drop
-    assign drop_pop[array]   = buffer_valid[array] && (drop_left[array] != '0);
-    assign head_valid[array] = buffer_valid[array] && (drop_left[array] == '0);
-    assign buffer_pop[array] = drop_pop[array] || walk_pop[array];
+    assign drop_pop[array]           = buffer_valid[array] && (drop_left[array] != '0);
+    assign head_valid[array]         = buffer_valid[array] && (drop_left[array] == '0);
+    assign buffer_pop[array]         = drop_pop[array] || walk_pop[array];
+    assign target_left[array]        = drop_target[array] - popped[array];
+    assign target_left_popped[array] = target_left[array] - MarkWidth'(1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +267,7 @@ module ion_stream
       for (int unsigned array = 0; array < NumArrays; array++) begin
         popped[array] <= popped[array] + MarkWidth'(buffer_pop[array]);
         if (walk_done) begin
-          drop_left[array] <= drop_target[array] - popped[array] - MarkWidth'(buffer_pop[array]);
+          drop_left[array] <= buffer_pop[array] ? target_left_popped[array] : target_left[array];
         end else begin
           drop_left[array] <= drop_left[array] - MarkWidth'(drop_pop[array]);
         end

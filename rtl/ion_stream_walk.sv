@@ -107,6 +107,8 @@ module ion_stream_walk
   logic          [             15:0] head_weight;
   step_t                             skip_room;
   step_t                             skip_step;
+  logic          [             31:0] skip_rows_left;
+  logic          [             31:0] rows_consumed;
   logic                              consume;
   step_t                             consume_count;
   logic                              emit;
@@ -279,6 +281,12 @@ module ion_stream_walk
     end
     skip_step = (rows_left < 32'(skip_room)) ? step_t'(rows_left) : skip_room;
   end
+
+  // Count the rows left after this step
+  // A skip's remainder is formed beside its clamp to the bag rather than
+  // from the clamped step, which keeps the clamp off the subtraction.
+  assign skip_rows_left = (rows_left > 32'(skip_room)) ? (rows_left - 32'(skip_room)) : '0;
+  assign rows_consumed  = (walk_state == WalkSkip) ? skip_rows_left : (rows_left - 32'd1);
 
   // Choose this cycle's step
   always_comb begin
@@ -463,7 +471,7 @@ module ion_stream_walk
       if (consume) begin
         index_slot  <= index_slot + word_slot_t'(consume_count);
         weight_slot <= weight_slot + weight_slot_t'(consume_count);
-        rows_left   <= rows_left - 32'(consume_count);
+        rows_left   <= rows_consumed;
         row         <= row + RowCountWidth'(1);
       end
 
@@ -503,5 +511,10 @@ module ion_stream_walk
     consume |-> (consume_count != '0) && (consume_count <= step_t'(WordsPerBeat)) &&
         (32'(consume_count) <= rows_left))
   else $error("ion_stream_walk: step used entries past its bag");
+
+  ion_stream_walk_rows_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    consume |-> (rows_consumed + 32'(consume_count)) == rows_left)
+  else $error("ion_stream_walk: rows left out of step with the entries used");
 
 endmodule
