@@ -83,6 +83,10 @@ module ion_ctrl_fetch
 
   // Ring choice
   logic       [          Rings-1:0] eligible;
+  logic       [          Rings-1:0] after_last;
+  logic       [          Rings-1:0] pick_pool;
+  logic       [          Rings-1:0] pick_one;
+  logic       [          Rings-1:0] pick_before;
   logic                             pick_found;
   logic       [      RingWidth-1:0] pick_ring;
   count_t                           free_entries;
@@ -148,13 +152,26 @@ module ion_ctrl_fetch
   end
 
   // Pick the next ring after the last one served
+  // The search runs over a mask of the rings after the last one rather than
+  // over ring numbers counted from it, which keeps adders out of the search.
+  assign after_last = {Rings{1'b1}} << (32'(last_ring_q) + 1);
+  assign pick_pool  = ((eligible & after_last) != '0) ? (eligible & after_last) : eligible;
+  assign pick_found = (eligible != '0);
+
+  for (genvar ring = 0; ring < Rings; ring++) begin : gen_pick
+    assign pick_one[ring] = pick_pool[ring] && !pick_before[ring];
+    if (ring == 0) begin : gen_first
+      assign pick_before[ring] = 1'b0;
+    end else begin : gen_next
+      assign pick_before[ring] = pick_before[ring-1] || pick_pool[ring-1];
+    end
+  end
+
   always_comb begin
-    pick_found = 1'b0;
-    pick_ring  = last_ring_q;
-    for (int unsigned step = 1; step <= Rings; step++) begin
-      if (!pick_found && eligible[RingWidth'(32'(last_ring_q)+step)]) begin
-        pick_found = 1'b1;
-        pick_ring  = RingWidth'(32'(last_ring_q) + step);
+    pick_ring = last_ring_q;
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      if (pick_one[ring]) begin
+        pick_ring = RingWidth'(ring);
       end
     end
   end
@@ -481,6 +498,13 @@ module ion_ctrl_fetch
     assert property (@(posedge clk) disable iff (!rst_n) 32'(turns_waited_q[ring]) < Rings)
     else $error("ion_ctrl_fetch: ring %0d passed over for %0d turns", ring, turns_waited_q[ring]);
   end
+
+  // The pick names exactly one eligible ring whenever one is eligible
+  ion_ctrl_fetch_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((pick_one != '0) == pick_found) && ((pick_one & (pick_one - Rings'(1))) == '0) &&
+        (!pick_found || (eligible[pick_ring] && pick_one[pick_ring])))
+  else $error("ion_ctrl_fetch: pick of %b from eligible rings %b", pick_one, eligible);
 
   // A ring that may fetch is picked as soon as the queue has room
   ion_ctrl_fetch_pick :
