@@ -55,9 +55,9 @@ module ion_fp32_add #(
     logic sign;
   } special_t;
 
-  // The addend is the aligned smaller operand, already inverted for a
-  // subtraction, and the guard carry is the carry out of its guard, round
-  // and sticky bits. A near subtraction has exponents at most one apart.
+  // The aligned value is the smaller operand shifted to the exponent of the
+  // larger one, with its sticky bit. A near subtraction has exponents at most
+  // one apart.
   typedef struct packed {
     special_t special;
     logic     sign;
@@ -65,8 +65,7 @@ module ion_fp32_add #(
     logic     near_subtract;
     exp_t     exponent;
     sig_t     major;
-    mag_t     addend;
-    logic     guard_carry;
+    mag_t     aligned;
   } align_stage_t;
 
   typedef struct packed {
@@ -262,8 +261,7 @@ module ion_fp32_add #(
     align_next.near_subtract = subtract && exp_near;
     align_next.exponent      = b_exp_larger ? b_exp_eff : a_exp_eff;
     align_next.major         = swap ? b_sig : a_sig;
-    align_next.addend        = {1'b0, kept, sticky} ^ {MagWidth{subtract}};
-    align_next.guard_carry   = subtract && (kept[GuardWidth-2:0] == '0) && !sticky;
+    align_next.aligned       = {1'b0, kept, sticky};
   end
 
   // Register the aligned operands
@@ -284,24 +282,33 @@ module ion_fp32_add #(
     align_side <= in_side;
   end
 
+  // Invert the aligned operand for a subtraction
+  // The inversion is made after the register rather than before it, because
+  // the alignment is the longer stage.
+  mag_t addend;
+
+  assign addend = align_q.aligned ^ {MagWidth{align_q.subtract}};
+
   // Add or subtract significands
   // The major operand has no bits below its significand, so the low bits of
-  // the sum are the addend's own, and their carry is formed a stage early.
-  // The upper part is formed for either carry from the lower part and
+  // the sum are the addend's own, and their carry comes from those three bits
+  // alone. The upper part is formed for either carry from the lower part and
   // registered both ways, so that no carry chain runs the full width.
+  logic                          guard_carry;
   logic  [       GuardWidth-1:0] guard_sum;
   logic  [LowWidth-GuardWidth:0] low_sum;
   high_t                         high_sum;
   high_t                         high_sum_carried;
 
-  assign guard_sum = align_q.addend[GuardWidth-1:0] + GuardWidth'(align_q.subtract);
+  assign guard_carry = align_q.subtract && (align_q.aligned[GuardWidth-1:0] == '0);
+  assign guard_sum = addend[GuardWidth-1:0] + GuardWidth'(align_q.subtract);
   assign low_sum = {1'b0, align_q.major[LowWidth-GuardWidth-1:0]} +
-      {1'b0, align_q.addend[LowWidth-1:GuardWidth]} +
-      (LowWidth - GuardWidth + 1)'(align_q.guard_carry);
+      {1'b0, addend[LowWidth-1:GuardWidth]} +
+      (LowWidth - GuardWidth + 1)'(guard_carry);
   assign high_sum = {1'b0, align_q.major[SigWidth-1:LowWidth-GuardWidth]} +
-      align_q.addend[MagWidth-1:LowWidth];
+      addend[MagWidth-1:LowWidth];
   assign high_sum_carried = {1'b0, align_q.major[SigWidth-1:LowWidth-GuardWidth]} +
-      align_q.addend[MagWidth-1:LowWidth] + high_t'(1);
+      addend[MagWidth-1:LowWidth] + high_t'(1);
 
   // Anticipate the leading one of a near difference
   // Only a near subtraction can cancel more than one place. Its operands
@@ -313,7 +320,7 @@ module ion_fp32_add #(
   near_t indicator;
 
   assign near_major = {align_q.major, 1'b0};
-  assign near_addend = align_q.addend[MagWidth-2-:NearWidth];
+  assign near_addend = addend[MagWidth-2-:NearWidth];
   assign indicator = ~(near_major ^ near_addend) &
       ({near_major[NearWidth-2:0], 1'b0} | {near_addend[NearWidth-2:0], 1'b1});
 
