@@ -56,20 +56,35 @@ def line_span(text):
 
 
 def read_exclusions(path):
-    """Each line: file, line or first-last, kind (line, branch or both), reason."""
+    """Each line: file, line or first-last, kind (line, branch or both), the
+    quoted text of the first line, and the reason."""
     rules = []
+    sources = {}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, start=1):
             text = line.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?\s+(line|branch|both)\s+(.+)", text)
+            match = re.fullmatch(
+                r'(\S+):(\d+)(?:-(\d+))?\s+(line|branch|both)\s+"([^"]+)"\s+(.+)', text)
             if not match:
-                fail(f"{path}:{number}: exclusion not parsed, or without a reason: {text!r}")
-            first = int(match.group(2))
+                fail(f"{path}:{number}: exclusion not parsed, or without its line's text "
+                     f"or a reason: {text!r}")
+            source, first = match.group(1), int(match.group(2))
             last = int(match.group(3) or first)
-            rules.append({"file": match.group(1), "first": first, "last": last,
-                          "kind": match.group(4), "reason": match.group(5), "used": 0,
+
+            # Check that the named line still holds the named text
+            if source not in sources:
+                if not os.path.isfile(source):
+                    fail(f"{path}:{number}: {source} is missing")
+                with open(source, encoding="utf-8") as rtl_file:
+                    sources[source] = rtl_file.read().splitlines()
+            lines = sources[source]
+            if first > len(lines) or match.group(5) not in lines[first - 1]:
+                fail(f"{path}:{number}: {source}:{first} does not hold {match.group(5)!r}, "
+                     f"so the exclusion no longer names its code")
+            rules.append({"file": source, "first": first, "last": last,
+                          "kind": match.group(4), "reason": match.group(6), "used": 0,
                           "where": f"{path}:{number}"})
     return rules
 
