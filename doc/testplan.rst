@@ -178,6 +178,13 @@ exercise it and its cover points. The top-level tests are make targets named
      - ``top-reg-events``, ``test-vermgr``
      - ``ion_cg_reg`` (``stage_refused_pending``, ``commit_refused``,
        ``stage_refused_malformed``)
+   * - Row reads in admission, bag and row order, every bag and job read
+       from one version that its outcome allows, and no later admission on
+       an older version
+     - ``top-traffic-1``, ``top-traffic-2``, ``top-traffic-139`` (commits
+       at random while jobs run), every top-level test that ends with the
+       scoreboard's final checks
+     - none, the scoreboard places every row read in its job, bag and row
    * - Retire events, one per version, after the last read
      - ``top-commits``, ``top-commit-between-bags``, ``top-abort-commit``,
        ``top-reg-events``
@@ -267,3 +274,14 @@ writes no bag. The non-finite and tie classifications look only at
 the bags described above, so they can miss an event in a larger bag. The
 accumulator's hazard wait (``ion_accum_hazard_wait_cover``) is reached only in
 the accumulator's own testbench. No top-level test reaches it.
+
+The check of the row read order leaves some points open, because the
+specification does not fix them. It does not compare AXI IDs with the issue
+order, since tag allocation is not specified. It accepts a row in any number
+of bursts, and reports how many rows were split and how many of those crossed
+a page. It lets the engine skip the other rows of a bag with an index past the
+row count, and the rows after a failed row read in its bag, and reports how
+many were skipped. It checks that a job reads a version that its outcome
+allows, and never an older one than a job admitted before it, but not that it
+is the version active in the cycle of its admission, which the testbench does
+not see.

@@ -571,6 +571,8 @@ package ion_tb_pkg;
     bit mismatch_reported;
   endclass
 
+`include "ion_read_order.svh"
+
   // Scoreboard
   class ion_scoreboard;
     virtual ion_sys_if sys;
@@ -578,6 +580,7 @@ package ion_tb_pkg;
     ion_mem mem;
     ion_axi_mem axi;
     ion_job_cov cov;
+    ion_read_order order;
 
     ion_job_rec jobs[int];
     ion_job_rec by_ring[8][int unsigned];
@@ -624,6 +627,7 @@ package ion_tb_pkg;
       this.mem = mem;
       model = new();
       cov = new(mem);
+      order = new();
       dump_fd = 0;
     endfunction
 
@@ -641,6 +645,7 @@ package ion_tb_pkg;
       reads_seen.delete();
       reads_required.delete();
       reads_optional.delete();
+      order.reset_state();
       foreach (requested_gen[t]) requested_gen[t] = 0;
       foreach (next_cpl[r]) begin
         next_cpl[r] = 0;
@@ -665,6 +670,7 @@ package ion_tb_pkg;
       cpl_b_count[r] = 0;
       last_cpl_idx[r] = 0;
       posted[r] = 0;
+      order.set_ring(r);
     endfunction
 
     // Version bookkeeping
@@ -758,6 +764,7 @@ package ion_tb_pkg;
           a = rd.addr + k * 32;
           reads_seen[a] = reads_seen.exists(a) ? reads_seen[a] + 1 : 1;
         end
+        order.note_row(this, rd, axi == null ? null : axi.find_region(rd.addr));
       end else if (rd.kind == KindMeta) begin
         for (int k = 0; k <= rd.len; k++) begin
           ion_log::check(meta_ok.exists(rd.addr + k * 32), $sformatf(
@@ -772,6 +779,7 @@ package ion_tb_pkg;
         end
         ion_log::check(ok, $sformatf("descriptor read 0x%012h len %0d outside every ring",
                                      rd.addr, rd.len));
+        order.note_desc(this, rd);
       end
     endfunction
 
@@ -1116,6 +1124,9 @@ package ion_tb_pkg;
         end
       end
       ion_log::check(bad == 0, $sformatf("%0d row beats read a wrong number of times", bad));
+
+      // Every row read in admission, bag and row order, each job from one version
+      order.check();
 
       // One event per replaced version
       if (expect_events) begin
