@@ -183,7 +183,8 @@ exercise it and its cover points. The top-level tests are make targets named
        an older version
      - ``top-traffic-1``, ``top-traffic-2``, ``top-traffic-139`` (commits
        at random while jobs run), every top-level test that ends with the
-       scoreboard's final checks
+       scoreboard's final checks, ``top-read-order`` (the check itself on
+       legal and faulty read streams)
      - none, the scoreboard places every row read in its job, bag and row
    * - Retire events, one per version, after the last read
      - ``top-commits``, ``top-commit-between-bags``, ``top-abort-commit``,

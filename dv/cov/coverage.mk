@@ -35,7 +35,7 @@ COV_BENCHES := \
 	dv/unit/fp32_add/files.f:tb_fp32_add
 
 # Every top-level test of the regression that runs the whole block, and the unit tests
-COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-verilator-smoke, \
+COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-read-order top-verilator-smoke, \
 	$(filter top-%,$(TESTS)))
 COV_UNIT_TESTS := test-accmerge test-accmerge-random-start test-vermgr test-vermgr-random-start \
 	test-ctrl test-ctrl-seed2 test-ctrl-random-start test-stream test-stream-random-start \

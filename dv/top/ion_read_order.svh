@@ -295,7 +295,8 @@
         fail($sformatf("%s bag %0d row %0d: read 0x%012h of %s, earlier rows of the bag read %s",
                        j.describe(), b, list.row[e], rd.addr, ion_order_job::name(rd.version),
                        ion_order_job::name(j.bag_version[b])));
-      end else if (j.version != null && !ion_order_job::same_version(j.version, rd.version)) begin
+      end else if (!j.bag_version.exists(b) && j.version != null &&
+                   !ion_order_job::same_version(j.version, rd.version)) begin
         fail($sformatf("%s bag %0d row %0d: read 0x%012h of %s, earlier bags of the job read %s",
                        j.describe(), b, list.row[e], rd.addr, ion_order_job::name(rd.version),
                        ion_order_job::name(j.version)));
@@ -444,17 +445,19 @@
         end
         fail($sformatf("row read 0x%012h len %0d of %s (row %0d beat %0d) at cycle %0d fits no admitted job: %s",
                        rd.addr, rd.len, ion_order_job::name(rd.version), rd.idx, rd.beat, rd.cycle,
-                       q < admitted.size() ? {admitted[q].describe(), " was streaming"} :
-                       "every admitted job had ended"));
+                       q >= admitted.size() ? "every admitted job had ended" :
+                       admitted[q].open_list >= 0 ? {admitted[q].describe(),
+                       " had read a row only in part"} : {admitted[q].describe(), " was streaming"}));
 
         // Pass over the missing rows, so that one fault is not reported for every later read
+        if (q < admitted.size()) admitted[q].open_list = -1;
         for (int k = q; k < admitted.size() && k < q + 16; k++) begin
           int lk;
           int ek;
           if (admitted[k].place(rd, 1, lk, ek) == 0) continue;
           for (int m = q; m < k; m++) close(admitted[m]);
           q = k;
-          take(admitted[q], lk, ek, rd, 1);
+          take(admitted[q], lk, ek, rd, 0);
           break;
         end
       end

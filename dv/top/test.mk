@@ -3,7 +3,7 @@
 TOP_OUT   := $(abspath $(BUILD))/top
 TOP_FILES := dv/top/files.f
 
-TESTS += top-fp-steps top-ref-model top-bfm
+TESTS += top-fp-steps top-ref-model top-bfm top-read-order
 TESTS += top-smoke top-random-1 top-random-2 top-random-clean top-order top-corners
 TESTS += top-reset-outstanding top-reset-mid top-commit-between-bags top-commits
 TESTS += top-errors top-abort top-util top-cancel
@@ -31,6 +31,10 @@ top-ref-model:
 
 top-bfm:
 	$(call SIM_RUN,dv/top/bfm.f,tb_ion_bfm,1,$(TOP_OUT)/bfm,)
+
+# Read order check of the scoreboard on legal and faulty read streams
+top-read-order:
+	$(call SIM_RUN,dv/top/read_order.f,tb_ion_read_order,1,$(TOP_OUT)/read-order,)
 
 # Tests of the whole block
 top-smoke:
