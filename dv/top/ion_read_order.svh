@@ -51,7 +51,6 @@
     ion_order_list lists[$];
     ion_version version;
     ion_version bag_version[int unsigned];
-    int next;
     bit started;
     longint unsigned last_key;
     int open_list;
@@ -174,6 +173,18 @@
                          l.idx[e], name(l.x.version));
       end
       return "";
+    endfunction
+
+    // Required rows left unread, which only an abort allows
+    function bit cut();
+      ion_order_list l;
+      l = end_list();
+      if (l == null) return 0;
+      for (int e = 0; e < l.bag.size(); e++) begin
+        if (started && key(l, e) <= last_key) continue;
+        if (l.required[e]) return 1;
+      end
+      return 0;
     endfunction
 
     // With no read yet, any allowed outcome may be the one admitted
@@ -376,7 +387,7 @@
       end
       jobs_placed++;
       if (j.reads == 0) jobs_without_reads++;
-      if (j.aborted() && j.reads != 0) jobs_cut++;
+      if (j.aborted() && j.cut()) jobs_cut++;
       if (j.ambiguous()) begin
         jobs_ambiguous++;
         if (j.reads != 0) jobs_ambiguous_read++;
@@ -462,7 +473,7 @@
         end
       end
       for (int m = q; m < admitted.size(); m++) close(admitted[m]);
-      $display("read order: %0d row reads of %0d jobs in admission order, placed in %0d bags (%0d rows split, %0d of them at a 4 KB page, %0d optional rows passed over, %0d jobs with no row read, %0d cut by an abort)",
+      $display("read order: %0d row reads of %0d jobs in admission order, placed in %0d bags (%0d rows split, %0d of them at a 4 KB page, %0d optional rows passed over, %0d jobs with no row read, %0d cut short by an abort)",
                reads_placed, jobs_placed, bags_placed, rows_split, rows_split_page,
                optional_skipped, jobs_without_reads, jobs_cut);
       $display("read order: %0d row reads in %0d bags belong to %0d of the %0d jobs whose outcome fits more than one version",
