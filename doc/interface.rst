@@ -577,7 +577,7 @@ AXI4 manager use
      - ID
      - Channel
    * - row reads
-     - 0 to 15 (tag mod 16)
+     - 0 to 15 (tag mod 16, see below)
      - AR, R
    * - descriptor reads
      - 16
@@ -595,6 +595,12 @@ aligned address, has at most 16 beats and stays inside one 4 KB page.
 write beat has all strobes set, and write data is never interleaved. ``RREADY``
 and ``BREADY`` are high from the second cycle after reset on, because every
 read beat has its buffer space reserved before its read is issued.
+
+Row reads are issued in admission order of their jobs, and within a job in bag
+and row order, so every read of a job precedes every read of the next job. A
+row is read by one burst, or by two bursts in address order where it crosses
+a 4 KB page. Row read ``n``, counted from 0 after reset over every row read
+burst, has tag ``n mod 128`` and ID ``n mod 16``.
 
 The engine keeps at most 128 row reads outstanding. Reads of one ID return in
 order as AXI4 requires, and reads of different IDs may return in any order.
