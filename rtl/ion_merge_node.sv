@@ -7,8 +7,6 @@ module ion_merge_node
     input  logic        rst_n,
     input  logic        in_valid,
     input  logic        in_max,
-    input  logic        left_present,
-    input  logic        right_present,
     input  logic [31:0] left_s,
     input  logic [31:0] left_c,
     input  logic [31:0] right_s,
@@ -66,10 +64,6 @@ module ion_merge_node
     return magnitude == 31'h7F80_0000;
   endfunction
 
-  function automatic word_t plus_zero(word_t value);
-    return (value == SignBit) ? PlusZero : value;
-  endfunction
-
   // x > y for values that are not NaN, with the two zeros equal
   function automatic logic greater(word_t x, word_t y);
     if ((x[30:0] == '0) && (y[30:0] == '0)) begin
@@ -85,13 +79,9 @@ module ion_merge_node
   endfunction
 
   // Classify, order by magnitude and apply the rules that bypass the adders
-  logic  both_present;
-  logic  one_present;
   logic  left_major;
   logic  poison;
   logic  opposite_zeros;
-  word_t pass_s;
-  word_t pass_c;
   word_t major_next;
   word_t minor_next;
   word_t comp_left_next;
@@ -99,8 +89,6 @@ module ion_merge_node
   logic  forced_next;
   word_t forced_s_next;
 
-  assign both_present = left_present && right_present;
-  assign one_present = left_present ^ right_present;
   assign left_major = left_s[30:0] >= right_s[30:0];
   assign poison = is_nan(
       left_s[30:0]
@@ -113,8 +101,6 @@ module ion_merge_node
   ) && (left_s[31] != right_s[31]));
   assign opposite_zeros = (left_s[30:0] == '0) && (right_s[30:0] == '0) &&
       (left_s[31] != right_s[31]);
-  assign pass_s = left_present ? left_s : right_s;
-  assign pass_c = left_present ? left_c : right_c;
 
   always_comb begin
     major_next      = PlusZero;
@@ -123,38 +109,28 @@ module ion_merge_node
     comp_right_next = PlusZero;
     forced_next     = 1'b1;
     forced_s_next   = PlusZero;
-    if (both_present) begin
-      if (in_max) begin
-        if (is_nan(left_s[30:0]) || is_nan(right_s[30:0])) begin
-          forced_s_next = Fp32CanonNan;
-        end else if (opposite_zeros) begin
-          forced_s_next = PlusZero;
-        end else if (greater(right_s, left_s)) begin
-          forced_s_next = right_s;
-        end else begin
-          forced_s_next = left_s;
-        end
-      end else if (poison) begin
+    if (in_max) begin
+      if (is_nan(left_s[30:0]) || is_nan(right_s[30:0])) begin
         forced_s_next = Fp32CanonNan;
-      end else if (is_inf(left_s[30:0])) begin
-        forced_s_next = left_s;
-      end else if (is_inf(right_s[30:0])) begin
+      end else if (opposite_zeros) begin
+        forced_s_next = PlusZero;
+      end else if (greater(right_s, left_s)) begin
         forced_s_next = right_s;
       end else begin
-        forced_next     = 1'b0;
-        major_next      = left_major ? left_s : right_s;
-        minor_next      = left_major ? right_s : left_s;
-        comp_left_next  = left_c;
-        comp_right_next = right_c;
+        forced_s_next = left_s;
       end
-    end else if (one_present) begin
-      if (in_max) begin
-        forced_s_next = pass_s;
-      end else begin
-        // The compensation adder turns a -0 into +0 on its own
-        forced_s_next  = plus_zero(pass_s);
-        comp_left_next = pass_c;
-      end
+    end else if (poison) begin
+      forced_s_next = Fp32CanonNan;
+    end else if (is_inf(left_s[30:0])) begin
+      forced_s_next = left_s;
+    end else if (is_inf(right_s[30:0])) begin
+      forced_s_next = right_s;
+    end else begin
+      forced_next     = 1'b0;
+      major_next      = left_major ? left_s : right_s;
+      minor_next      = left_major ? right_s : left_s;
+      comp_left_next  = left_c;
+      comp_right_next = right_c;
     end
   end
 
@@ -316,7 +292,7 @@ module ion_merge_node
   else $error("ion_merge_node: forced result with error term %h", e_value);
 
   ion_merge_node_inputs_known :
-  assert property (in_valid |-> !$isunknown({in_max, left_present, right_present}))
+  assert property (in_valid |-> !$isunknown(in_max))
   else $error("ion_merge_node: unknown control at issue");
 
 endmodule

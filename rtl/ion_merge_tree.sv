@@ -80,9 +80,9 @@ module ion_merge_tree
   end
 
   // Node lanes
-  // Both inputs of every issue are tied present. A merged bag uses partials 0
-  // up to its size less one, and a partial without a partner passes its leaf
-  // as a normalized read, so no issued node lacks an input.
+  // Every issue has both inputs. A merged bag uses partials 0 up to its size
+  // less one, and a partial without a partner passes its leaf as a normalized
+  // read, so no issued node lacks an input.
   tag_t tag_pipe[NodeLatency];
   tag_t emerging;
   tag_t issue_tag;
@@ -100,8 +100,6 @@ module ion_merge_tree
         .rst_n        (rst_n),
         .in_valid     (issue_valid),
         .in_max       (issue_tag.max_mode),
-        .left_present (1'b1),
-        .right_present(1'b1),
         .left_s       (issue_left[Base+:32]),
         .left_c       (issue_left[Base+32+:32]),
         .right_s      (issue_right[Base+:32]),
