@@ -194,8 +194,9 @@ is not yet in the suite says so.
        absent inputs below present ones could never run.
      - low
      - The merge unit takes the used partials as 0 up to the bag size less
-       one and asserts it at its input (``ion_merge_used_contiguous``). The
-       specification states it under the merge tree.
+       one and asserts it at its input (``ion_merge_used_contiguous``), and
+       the merge node has no inputs for absent operands. The specification
+       states it under the merge tree.
      - ``test-accum`` (used partials of every bag record), ``test-accmerge``
        and the top-level tests (the assertion)
    * - V-3
