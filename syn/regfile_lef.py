@@ -3,18 +3,20 @@
 
 The platform's register-file abstracts start their M4 supply rails as little
 as 0.024 um, and their M4 obstruction 0.076 um, from the column of signal
-pins. A via on a pin then lies closer than the 0.072 um that wide M4 needs, so
-the router leaves spacing faults at every pin beside a rail. The macros are
-placeholders with no layout of their own, so this copy pulls the rails and
-the obstruction back to CLEAR_X from the macro's left edge and keeps
-everything else.
+pins. Where the router lands a via on a pin, it extends the M4 there to the
+layer's minimum area, up to 0.084 um from the macro's edge, and that patch
+then lies closer than the 0.072 um that wide M4 needs, so the router leaves
+spacing faults beside the rails. The macros are placeholders with no layout
+of their own, so this copy pulls the rails and the obstruction back to
+CLEAR_X from the macro's left edge and keeps everything else. CLEAR_X is the
+patch and that spacing, 0.156 um, rounded up to the 0.024 um grid of the pins.
 """
 
 import re
 import sys
 from pathlib import Path
 
-CLEAR_X = 0.144
+CLEAR_X = 0.168
 PIN_EDGE_X = 0.024
 
 
