@@ -113,7 +113,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 ## Measured results
 
 Each figure below was measured by the make target named with it, on an
-8-core machine, at the commit of this release.
+8-core machine, on the sources of this release.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
