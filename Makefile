@@ -77,10 +77,11 @@ synth:
 # Layout of build S, outside CI
 # Each design of PNR_DESIGNS (the whole block, then each of its units) is
 # synthesized, placed and routed at full size from one config and one SDC,
-# checked against the sign-off rules and proved equal to its source. The units
-# are laid out as well because their smaller netlists give equivalence proofs
-# that finish in minutes. The block's synthesized
-# netlist also runs the smoke test and the reset check from unknown state.
+# checked against the sign-off rules and, unless PNR_EQUIV_SKIP names it,
+# proved equal to its source. The units are laid out as well because their
+# smaller netlists give equivalence proofs that finish in minutes. The block's
+# synthesized netlist also runs the smoke test and the reset check from
+# unknown state.
 # PNR_JOBS steps run at a time, each step's output in its own log.
 PNR_DESIGNS ?= ion_top ion_merge ion_accum ion_stream ion_ctrl ion_rob ion_vermgr ion_memport
 PNR_OUT     := $(BUILD)/pnr
