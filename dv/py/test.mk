@@ -38,24 +38,22 @@ endif
 py-selftest: $(VENV)/.installed
 	$(PY_RUN) $(PY_DIR)/test_replay.py --out $(PY_OUT)
 
-# Cancelling stimulus in the dump's format
-$(PY_OUT)/cancel.stim: $(PY_DIR)/gen_cancel.py $(PY_DIR)/ion_replay.py $(VENV)/.installed
+# Cancelling stimulus in the dump's format, written into each test's own folder
+# so that no test reads a file that another test is still writing
+$(PY_OUT)/%/cancel.stim: $(PY_DIR)/gen_cancel.py $(PY_DIR)/ion_replay.py $(VENV)/.installed
+	@mkdir -p $(dir $@)
 	$(PY_RUN) $(PY_DIR)/gen_cancel.py --out $@
 
-# Shorter cancelling stimulus for the testbench to load
-$(PY_OUT)/cancel_short.stim: $(PY_DIR)/gen_cancel.py $(PY_DIR)/ion_replay.py $(VENV)/.installed
-	$(PY_RUN) $(PY_DIR)/gen_cancel.py --short --out $@
-
 # Pool the same bags in the replay and in the reference model
-py-model-cross: $(PY_OUT)/cancel.stim
-	$(PY_RUN) $(PY_DIR)/cross_model.py write --dir $(PY_OUT)/cross --stim $(PY_OUT)/cancel.stim
+py-model-cross: $(PY_OUT)/cross/cancel.stim
+	$(PY_RUN) $(PY_DIR)/cross_model.py write --dir $(PY_OUT)/cross --stim $(PY_OUT)/cross/cancel.stim
 	rm -f $(PY_OUT)/cross/model.txt
 	$(call SIM_RUN,$(PY_DIR)/model_pool.f,tb_model_pool,1,$(PY_OUT)/cross/sim,+bags=$(PY_OUT)/cross/bags.txt +result=$(PY_OUT)/cross/model.txt)
 	$(PY_RUN) $(PY_DIR)/cross_model.py compare --dir $(PY_OUT)/cross
 
 # Measure the arithmetic's own error on the cancelling stimulus
-py-bound-stim: $(PY_OUT)/cancel.stim
-	$(PY_RUN) $(PY_DIR)/ion_bound.py --replay-only $(PY_OUT)/cancel.stim
+py-bound-stim: $(PY_OUT)/bound/cancel.stim
+	$(PY_RUN) $(PY_DIR)/ion_bound.py --replay-only $(PY_OUT)/bound/cancel.stim
 
 # Replay each top-level test's dump bit for bit
 define PY_REPLAY_RULE
