@@ -58,6 +58,25 @@ package ion_pkg;
       id_width: IdWidth
   };
 
+  localparam ion_cfg_t IonCfgQ = '{
+      quant: 1'b1,
+      num_rings: NumRings,
+      num_tables: NumTables,
+      num_jobs: NumJobs,
+      num_tags: NumTags,
+      num_row_ids: NumRowIds,
+      buf_beats: BufBeats,
+      lanes: Lanes,
+      partials: Partials,
+      max_bag_rows: MaxBagRows,
+      event_depth: EventDepth,
+      desc_queue_depth: DescQueueDepth,
+      release_depth: ReleaseDepth,
+      addr_width: AddrWidth,
+      data_width: DataWidth,
+      id_width: IdWidth
+  };
+
   // Derived widths
   function automatic int unsigned idx_width(int unsigned n);
     return (n > 1) ? $clog2(n) : 1;
@@ -78,6 +97,10 @@ package ion_pkg;
   localparam int unsigned BankAddrWidth = PartialWidth + RowBeatWidth;
   localparam int unsigned LaneWordWidth = 2 * 32;
   localparam int unsigned BankWordWidth = Lanes * LaneWordWidth;
+  localparam int unsigned GroupWidth = Lanes * 32;
+
+  // Q8 rows: codes, then the binary32 scale and bias
+  localparam int unsigned Q8MetaBytes = 8;
 
   // Fixed latencies of the shared leaves
   localparam int unsigned AddLatency = 3;
@@ -128,7 +151,8 @@ package ion_pkg;
 
   // Table descriptor, one directory word
   typedef struct packed {
-    logic [22:0]          reserved;
+    logic [21:0]          reserved;
+    logic                 q8;
     logic                 valid;
     logic [8:0]           dim;
     logic [19:0]          stride;
@@ -158,6 +182,7 @@ package ion_pkg;
     logic [AddrWidth-1:0]  tbl_base;
     logic [31:0]           tbl_rows;
     logic [19:0]           tbl_stride;
+    logic                  tbl_q8;
     logic [4:0]            row_beats;
   } ion_job_t;
 
@@ -179,6 +204,7 @@ package ion_pkg;
     ion_tok_kind_e          kind;
     logic [JobWidth-1:0]    job;
     ion_mode_e              mode;
+    logic                   q8;
     logic [4:0]             row_beats;
     logic [PartialWidth-1:0] partial;
     logic                   first;
@@ -203,6 +229,14 @@ package ion_pkg;
     logic                    err;
     ion_tok_t                tok;
   } ion_rel_t;
+
+  // Dequantizer to accumulator: 16 binary32 values of one row, or a token
+  typedef struct packed {
+    logic [GroupWidth-1:0]   data;
+    logic [RowBeatWidth-1:0] group;
+    logic                    err;
+    ion_tok_t                tok;
+  } ion_grp_t;
 
   // Accumulator to merge: a filled bank, or a job end
   typedef struct packed {

@@ -95,6 +95,9 @@ module ion_top
   logic                  rel_valid;
   logic                  rel_ready;
   ion_rel_t              rel;
+  logic                  grp_valid;
+  logic                  grp_ready;
+  ion_grp_t              grp;
   logic                  bag_valid;
   logic                  bag_ready;
   ion_bag_t              bag;
@@ -271,15 +274,40 @@ module ion_top
     .cpl_rsp_err_o      (cpl_rsp_err)
   );
 
+  // Dequantizer, or the widening of bf16 beats where the build has no Q8 tables
+  if (Cfg.quant) begin : gen_dequant
+    ion_dequant #(
+      .Cfg(Cfg)
+    ) u_dequant (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rel_valid_i(rel_valid),
+      .rel_ready_o(rel_ready),
+      .rel_i      (rel),
+      .grp_valid_o(grp_valid),
+      .grp_ready_i(grp_ready),
+      .grp_o      (grp)
+    );
+  end else begin : gen_widen
+    for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+      assign grp.data[lane*32+:32] = {rel.data[lane*16+:16], 16'h0000};
+    end
+    assign grp.group = rel.beat;
+    assign grp.err   = rel.err;
+    assign grp.tok   = rel.tok;
+    assign grp_valid = rel_valid;
+    assign rel_ready = grp_ready;
+  end
+
   // Accumulator array
   ion_accum #(
     .Cfg(Cfg)
   ) u_accum (
     .clk           (clk),
     .rst_n         (rst_n),
-    .rel_valid_i   (rel_valid),
-    .rel_ready_o   (rel_ready),
-    .rel_i         (rel),
+    .grp_valid_i   (grp_valid),
+    .grp_ready_o   (grp_ready),
+    .grp_i         (grp),
     .bag_valid_o   (bag_valid),
     .bag_ready_i   (bag_ready),
     .bag_o         (bag),
