@@ -93,6 +93,30 @@ base and the stride are multiples of 32 bytes and the stride is at least
 4 KB page. The element ``e`` of a row is at byte ``2 * e`` of the row. The row
 address is computed modulo 2^48.
 
+Build Q also reads Q8 tables, whose descriptor has the Q8 format bit set. A Q8
+row holds ``D`` unsigned 8-bit codes, the code of element ``e`` at byte ``e``,
+then a binary32 scale at byte ``D`` and a binary32 bias at byte ``D + 4``. The
+stride is a multiple of 32 bytes and at least ``D + 8``, so a Q8 row is read as
+``floor(D / 32) + 1`` beats, 3 to 9. The scale and bias always lie in the last
+beat of the row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``D mod 32``
+     - Last beat of a Q8 row
+     - Other beats
+   * - 0
+     - scale at byte 0, bias at byte 4, no codes
+     - beat ``k`` holds the codes of elements ``32k`` to ``32k + 31``
+   * - 16
+     - codes of elements ``D - 16`` to ``D - 1`` at bytes 0 to 15, scale at
+       byte 16, bias at byte 20
+     - beat ``k`` holds the codes of elements ``32k`` to ``32k + 31``
+
+The bytes of the last beat past the bias are not used. `Arithmetic`_ gives the
+value of each element.
+
 Offsets, indices and weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -288,7 +312,7 @@ Global registers
    * - 0x0004
      - ``CAPS``
      - RO
-     - 0x00104008
+     - 0x00104008 (S), 0x80104008 (Q)
      - [7:0] rings, [15:8] tables, [23:16] job slots, [31] build Q
    * - 0x0008
      - ``STATUS``
@@ -364,7 +388,7 @@ Global registers
      - ``STAGE_DIM``
      - RW
      - 0
-     - [8:0] dimension ``D``, [16] valid
+     - [8:0] dimension ``D``, [16] valid, [20] format (0 bfloat16, 1 Q8)
    * - 0x0058
      - ``STAGE_WRITE``
      - CMD
@@ -380,7 +404,7 @@ Global registers
      - RO
      - 0
      - [15:0] generation of the active descriptor, [16] active descriptor
-       valid, [17] staged descriptor valid
+       valid, [17] staged descriptor valid, [18] active descriptor is Q8
    * - 0x0080
      - ``EVENT_COUNT``
      - RO
@@ -488,9 +512,14 @@ write the table number to ``STAGE_TABLE`` and write ``STAGE_WRITE``. The
 engine copies the whole staged descriptor in one step, so a descriptor is never
 seen half written. A staging write with the valid bit set whose dimension is
 not a multiple of 16 from 64 to 256, whose base is not a multiple of 32, or
-whose stride is not a multiple of 32 or is less than ``2 * D`` is refused and
-sets ``ERROR[1]``. A staging write with the valid bit clear stages an invalid
-descriptor, which removes the table when it is committed.
+whose stride is not a multiple of 32 or is less than the row's size (``2 * D``
+for bfloat16, ``D + 8`` for Q8) is refused and sets ``ERROR[1]``. In build S
+every staging write with the format bit ``STAGE_DIM[20]`` set is refused in the
+same way, whether or not its valid bit is set. A staging write with the valid
+bit clear stages an invalid descriptor, which removes the table when it is
+committed. The format is part of the descriptor, so a commit can change a
+table from bfloat16 to Q8 or back, and a job reads every row in the format of
+the version that it latched at admission.
 
 Then write the table's bit to ``COMMIT_MASK_LO`` or ``COMMIT_MASK_HI`` and
 write ``COMMIT``. The staging registers keep their values, so you can stage
@@ -599,8 +628,10 @@ read beat has its buffer space reserved before its read is issued.
 Row reads are issued in admission order of their jobs, and within a job in bag
 and row order, so every read of a job precedes every read of the next job. A
 row is read by one burst, or by two bursts in address order where it crosses
-a 4 KB page. Row read ``n``, counted from 0 after reset over every row read
-burst, has tag ``n mod 128`` and ID ``n mod 16``.
+a 4 KB page. A bfloat16 row is ``D / 16`` beats and a Q8 row
+``floor(D / 32) + 1`` beats. Both bursts of a split row are always issued, even
+when the job is aborted between them. Row read ``n``, counted from 0 after
+reset over every row read burst, has tag ``n mod 128`` and ID ``n mod 16``.
 
 The engine keeps at most 128 row reads outstanding. Reads of one ID return in
 order as AXI4 requires, and reads of different IDs may return in any order.
@@ -637,6 +668,33 @@ Element ``e`` of row ``i`` of a bag gives the product ``p``:
 The product is exact unless it overflows or underflows the binary32 normal
 range.
 
+Q8 rows
+~~~~~~~
+
+In build Q, element ``e`` of a row of a Q8 table first takes the value
+
+- ``x = add(mul(scale, float(q)), bias)``
+
+where ``q`` is the element's code, ``float(q)`` is its exact binary32 value, and
+``scale`` and ``bias`` are the row's. The weight plays no part in ``x``. The
+element then gives:
+
+- sum and max: ``p = canon(x)``, which enters its partial exactly as the
+  product of a bfloat16 element does
+- weighted sum: the pair ``p_hi = mul(x, wide(w_i))`` and
+  ``p_lo = RN(w_i * x - p_hi)``, where ``w_i * x`` is the exact product and
+  ``RN`` rounds it to binary32. ``p_lo`` is +0 where ``p_hi`` is a NaN or an
+  infinity, and +0 where the product is exact.
+
+A NaN or infinite scale or bias, a NaN from ``inf * 0``, or an ``x`` that
+overflows gives a NaN or infinite ``x``, which then follows the rules for
+non-finite products below. ``p_lo`` is the exact remainder whenever
+``|p_hi| >= 2^-117``, because the
+exact product's last bit then lies at or above 2^-149. Below that it can be
+rounded, with an absolute error of at most 2^-150. In C, ``p_lo`` is
+``(float)((double)x * (double)w - (double)p_hi)`` for finite ``p_hi``, since a
+binary64 holds the product and the difference exactly.
+
 Partials
 ~~~~~~~~
 
@@ -659,6 +717,14 @@ The compensation ``c`` is the part of the exact sum that ``s`` lacks, with the
 same sign convention as the error of a merge node, so the value of a pair is
 ``s + c``. This is Kahan's update with the compensation negated, and it gives
 the same sums.
+
+A Q8 row in weighted-sum mode carries its product as the pair
+``(p_hi, p_lo)``. It initializes with ``s = p_hi`` and ``c = p_lo``, and it
+updates ``(s, c)`` with the Kahan step above on ``p = p_hi``, in which step 4
+ends with one more addition: ``c = add(sub(y, z), p_lo)``. Where steps 1 to 3,
+or an infinite ``t``, set ``c = +0``, ``p_lo`` is not added. No other row takes
+this addition, so a bfloat16 row, and a Q8 row in sum or max mode, keeps a
+compensation of -0 where the step above gives one.
 
 In max mode a row initializes with ``s = p``. It updates ``s`` to the canonical
 NaN if ``s`` or ``p`` is a NaN, and otherwise to ``max(s, p)``, which is ``p``
@@ -715,6 +781,11 @@ products, provided every product is finite and either zero or normal and no
 partial or node sum overflows. A product that underflows to a subnormal or to
 zero adds at most 2^-150 to the error each. The bound holds for any data,
 including bags built to cancel.
+
+For a Q8 table the bound is the same, with ``x_i`` the element's value ``x``
+from `Q8 rows`_ and ``w_i`` 1 in sum mode, and a row whose ``|p_hi|`` is below
+2^-117 adds at most 2^-150 more. The rounding of ``x`` itself is not part of
+the error, because the bound is stated for the rule's ``x``.
 
 Versions and commit
 -------------------
@@ -931,6 +1002,10 @@ Requests that meet
      - no effect
    * - commit of a table that a job is streaming
      - the job keeps reading its admitted version, see `Versions and commit`_
+   * - commit that changes a table between bfloat16 and Q8 while a job reads
+       it
+     - the job reads every row in the format of its admitted version, and
+       later jobs in the new one
 
 Performance
 -----------
@@ -940,3 +1015,17 @@ one row beat per cycle. For 128-dimension tables, bags of 20 to 200 rows and
 memory latencies of 150 to 300 cycles, row data fills at least 85% of the read
 data channel's cycles, and a commit every 2,000 cycles costs at most two
 points of that figure.
+
+A Q8 row is released only when all its beats have arrived, both bursts of a
+split row included. Its last beat, which holds the scale and bias, is released
+first and the other beats follow in order. The dequantizer turns every beat
+with 32 codes into two groups of 16 values in consecutive cycles, the last beat
+of a row with ``D mod 32 = 16`` into one group (elements ``D - 16`` to
+``D - 1``), and a last beat without codes into none. Release is paced by these
+groups through a short credited queue, so a beat costs as many cycles as it has
+groups, and the accumulator takes one group of 16 values per cycle. A Q8 row of
+``D`` elements therefore takes ``D / 16`` accumulator cycles but only
+``floor(D / 32) + 1`` read beats, and Q8 tables are bound by the accumulator,
+not by the read data channel. The figure measured for them is the share of
+cycles in which the accumulator takes a group, whose design value is one group
+per cycle. The read channel target above is stated for bfloat16 tables.
