@@ -61,6 +61,25 @@ one. Keep the old version's memory intact until its retire event appears in
 wait for older versions to drain, only for room in the event queue, so pop
 events promptly.
 
+Q8 tables
+---------
+
+Build Q also reads row-wise 8-bit tables, and ``CAPS[31]`` tells you which
+build you have. A Q8 row holds ``D`` unsigned codes followed by a binary32
+scale and bias, and element ``e`` takes the value ``scale * q + bias``,
+rounded in binary32 as :doc:`interface` states. To load a Q8 table, stage it
+with ``STAGE_DIM[20]`` set and a stride of at least ``D + 8`` bytes, rounded
+up to a multiple of 32. Every pooling mode and output format works on Q8
+tables, and a job may read a Q8 table while another reads a bfloat16 one. A
+commit may change a table's format, and each job keeps the format of the
+version that it latched.
+
+Q8 rows are three to nine beats long, so a Q8 table needs far less read
+bandwidth than a bfloat16 table of the same dimension. The accumulator takes
+16 elements per cycle for both formats, so a Q8 table of ``D`` elements pools
+at the same row rate as a bfloat16 one. Build S refuses a staging write with
+the Q8 format bit set.
+
 Controlling rings
 -----------------
 
