@@ -61,6 +61,19 @@ module ion_rob
 
   localparam int unsigned EntryWidth = $bits(entry_t);
 
+  // Build Q fields of a queue entry, above the entry in the queue word
+  typedef struct packed {
+    logic  lead;
+    logic  joined;
+    logic  skip;
+    beat_t stop_beat;
+    slot_t lead_slot;
+  } q8_entry_t;
+
+  localparam int unsigned QueueWidth = Cfg.quant ? EntryWidth + $bits(q8_entry_t) : EntryWidth;
+
+  typedef logic [QueueWidth-1:0] queue_word_t;
+
   localparam tag_count_t AllTags = tag_count_t'(Tags);
   localparam beat_count_t AllBeats = beat_count_t'(Beats);
   localparam queue_count_t AllEntries = queue_count_t'(QueueDepth);
@@ -72,6 +85,7 @@ module ion_rob
   logic                                  read_fits;
   logic                                  take;
   logic                                  issue;
+  logic                                  queue_push;
   beat_t                                 req_last_beat;
   tag_t                                  next_tag_q;
   slot_t                                 write_slot_q;
@@ -80,6 +94,7 @@ module ion_rob
   beat_count_t                           free_beats_q;
   queue_count_t                          free_entries_q;
   entry_t                                queue_write_entry;
+  queue_word_t                           queue_write_word;
   logic                                  ar_in_ready;
   ion_rd_req_t                           ar_in;
 
@@ -111,8 +126,9 @@ module ion_rob
   queue_addr_t                           queue_read_q;
   logic                                  queue_read;
   logic                                  queue_data_valid_q;
-  logic         [        EntryWidth-1:0] queue_read_data;
+  queue_word_t                           queue_read_data;
   logic                                  head_valid;
+  queue_word_t                           head_word;
   entry_t                                head;
   logic                                  head_pop;
   logic         [PrefetchCountWidth-1:0] prefetch_count;
@@ -120,12 +136,19 @@ module ion_rob
 
   // Release
   logic                                  head_is_read;
+  logic                                  head_done;
+  logic                                  head_joined;
   logic                                  out_free;
   logic                                  release_go;
   logic                                  release_read;
   logic                                  release_last;
   logic                                  tag_freed;
+  tag_count_t                            tags_freed;
   beat_count_t                           beats_freed;
+  slot_t                                 release_addr;
+  beat_t                                 release_beat;
+  logic                                  release_err;
+  beat_count_t                           release_size;
   beat_t                                 release_beat_q;
   slot_t                                 release_slot_q;
   logic                                  out_valid_q;
@@ -135,6 +158,7 @@ module ion_rob
   logic                                  out_frees_q;
   tag_t                                  out_tag_q;
   beat_count_t                           out_size_q;
+  logic                                  out_joined;
   logic         [         DataWidth-1:0] buffer_read_data;
   logic                                  drop_valid_q;
   logic         [          JobWidth-1:0] drop_slot_q;
@@ -200,13 +224,13 @@ module ion_rob
         next_tag_q   <= next_tag_q + tag_t'(1);
         write_slot_q <= write_slot_q + slot_t'(req_i.beats);
       end
-      if (take) begin
+      if (queue_push) begin
         queue_write_q <= queue_write_q + queue_addr_t'(1);
       end
-      free_tags_q <= free_tags_q - tag_count_t'(issue) + tag_count_t'(tag_freed);
+      free_tags_q <= free_tags_q - tag_count_t'(issue) + tags_freed;
       free_beats_q <= free_beats_q - (issue ? beat_count_t'(req_i.beats) : '0)
                       + (tag_freed ? beats_freed : '0);
-      free_entries_q <= free_entries_q - queue_count_t'(take) + queue_count_t'(queue_read);
+      free_entries_q <= free_entries_q - queue_count_t'(queue_push) + queue_count_t'(queue_read);
     end
   end
 
@@ -309,7 +333,7 @@ module ion_rob
       .wr_addr(write_addr_q),
       .wr_data(write_data_q),
       .rd_en  (release_read),
-      .rd_addr(release_slot_q),
+      .rd_addr(release_addr),
       .rd_data(buffer_read_data)
   );
 
@@ -320,13 +344,13 @@ module ion_rob
 
   ion_ram_1r1w #(
       .Depth(QueueDepth),
-      .Width(EntryWidth)
+      .Width(QueueWidth)
   ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (take),
+      .wr_en  (queue_push),
       .wr_addr(queue_write_q),
-      .wr_data(queue_write_entry),
+      .wr_data(queue_write_word),
       .rd_en  (queue_read),
       .rd_addr(queue_read_q),
       .rd_data(queue_read_data)
@@ -352,37 +376,186 @@ module ion_rob
   end
 
   ion_fifo #(
-      .data_t(entry_t),
+      .data_t(queue_word_t),
       .Depth (PrefetchDepth)
   ) u_prefetch (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (queue_data_valid_q),
       .in_ready (prefetch_in_ready),
-      .in_data  (entry_t'(queue_read_data)),
+      .in_data  (queue_read_data),
       .out_valid(head_valid),
       .out_ready(head_pop),
-      .out_data (head),
+      .out_data (head_word),
       .count    (prefetch_count)
   );
+
+  assign head         = entry_t'(head_word[EntryWidth-1:0]);
 
   // Release the head entry
   // A token leaves at once. A read leaves one beat per cycle once its last
   // beat has been written, which the done flag records a cycle later.
   assign head_is_read = (head.tok.kind == TokRow);
   assign out_free     = !out_valid_q || rel_ready_i;
-  assign release_go   = out_free && head_valid && (!head_is_read || tag_done_q[head.tag]);
+  assign release_go   = out_free && head_valid && (!head_is_read || head_done);
   assign release_read = release_go && head_is_read;
-  assign release_last = !head_is_read || (release_beat_q == head.last_beat);
   assign head_pop     = release_go && release_last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_beat_q <= '0;
-      release_slot_q <= '0;
-    end else if (release_read) begin
-      release_beat_q <= release_last ? '0 : release_beat_q + beat_t'(1);
-      release_slot_q <= release_slot_q + slot_t'(1);
+  // Q8 rows
+  if (Cfg.quant) begin : gen_q8
+    beat_t                row_last;
+    logic                 q8_read;
+    logic                 row_start;
+    logic                 split_first;
+    logic                 holds_last;
+    logic                 joined_part;
+    logic                 tail_part;
+    q8_entry_t            q8_write;
+    q8_entry_t            head_q8;
+    logic                 lead_pending;
+    logic                 lead_done_q;
+    logic                 out_joined_q;
+    logic      [Tags-1:0] tag_split_q;
+    logic      [Tags-1:0] row_done_q;
+    logic      [Tags-1:0] lead_err;
+    logic      [Tags-1:0] next_unissued;
+    logic      [Tags-1:0] next_done;
+    logic      [Tags-1:0] next_err;
+
+    // Classify the parts of a Q8 row
+    // A split row's second part that holds only the row's last beat has
+    // nothing left to release in order, so it takes a tag and a slot but no
+    // queue entry, and the first part frees both tags.
+    assign row_last = beat_t'(req_i.tok.row_beats >> 1);
+    assign q8_read = req_is_read && req_i.tok.q8;
+    assign row_start = q8_read && (req_i.tok.beat_base == '0);
+    assign split_first = row_start && (req_last_beat != row_last);
+    assign holds_last = q8_read && !split_first;
+    assign joined_part = split_first && (req_i.beats == BeatCountWidth'(row_last));
+    assign tail_part   = q8_read && (req_i.tok.beat_base != '0) && (req_i.beats == BeatCountWidth'(1));
+
+    // Record where the row's last beat will land
+    // Slots are allocated in order, so a split row's last slot is known at
+    // the first part's issue.
+    assign q8_write.lead = row_start;
+    assign q8_write.joined = joined_part;
+    assign q8_write.skip = holds_last || joined_part;
+    assign q8_write.stop_beat = holds_last ? req_last_beat - beat_t'(1) : req_last_beat;
+    assign q8_write.lead_slot = write_slot_q + slot_t'(row_last);
+
+    assign queue_push = take && !tail_part;
+    assign queue_write_word = {q8_write, queue_write_entry};
+
+    assign head_q8 = q8_entry_t'(head_word[QueueWidth-1:EntryWidth]);
+
+    // Mark the first parts of split rows
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_split_q <= '0;
+      end else if (issue) begin
+        tag_split_q[next_tag_q] <= split_first;
+      end
+    end
+
+    // Flags of the tag above each tag
+    for (genvar tag = 0; tag < Tags; tag++) begin : gen_next
+      localparam int unsigned Next = (tag + 1) % Tags;
+
+      assign next_unissued[tag] = (next_tag_q == tag_t'(Next));
+      assign next_done[tag]     = tag_done_q[Next];
+      assign next_err[tag]      = tag_err_q[Next];
+    end
+
+    // Register the completion of each row
+    // A split row is complete once both of its tags are done. Tags are taken
+    // in order and the second part is the next read issued, so the tag above
+    // a split first part holds that second part once the allocator has moved
+    // past it. The flag lags the done flags by a cycle, which keeps the lookup
+    // on the release path a single register select as in the bf16 build.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_done_q <= '0;
+      end else begin
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          if (issue && (next_tag_q == tag_t'(tag))) begin
+            row_done_q[tag] <= 1'b0;
+          end else begin
+            row_done_q[tag] <= tag_done_q[tag]
+                && (!tag_split_q[tag] || (!next_unissued[tag] && next_done[tag]));
+          end
+        end
+      end
+    end
+
+    // Take the last beat's error from the read that holds it
+    for (genvar tag = 0; tag < Tags; tag++) begin : gen_lead_err
+      assign lead_err[tag] = tag_split_q[tag] ? next_err[tag] : tag_err_q[tag];
+    end
+
+    // Release a Q8 row's last beat first, then the rest in order
+    // The last beat is read from the slot recorded at issue while the running
+    // slot stays on the row's first beat. The running slot steps over the last
+    // slot once the part before it is done.
+    assign lead_pending = head_q8.lead && !lead_done_q;
+    assign head_done = row_done_q[head.tag];
+    assign head_joined = head_q8.joined;
+    assign release_last = !head_is_read || (!lead_pending && (release_beat_q == head_q8.stop_beat));
+    assign release_addr = lead_pending ? head_q8.lead_slot : release_slot_q;
+    assign release_beat = lead_pending ? beat_t'(head.tok.row_beats >> 1)
+                                       : head.tok.beat_base + release_beat_q;
+    assign release_err = head_is_read && (lead_pending ? lead_err[head.tag] : tag_err_q[head.tag]);
+    assign release_size = beat_count_t'(head.last_beat) + beat_count_t'(1)
+                          + beat_count_t'(head_q8.joined);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_beat_q <= '0;
+        release_slot_q <= '0;
+        lead_done_q    <= 1'b0;
+      end else if (release_read) begin
+        if (lead_pending) begin
+          lead_done_q <= 1'b1;
+        end else begin
+          release_beat_q <= release_last ? '0 : release_beat_q + beat_t'(1);
+          release_slot_q <= release_slot_q + slot_t'(1) + slot_t'(release_last && head_q8.skip);
+          if (release_last) begin
+            lead_done_q <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Free a joined tail tag with the part before it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_joined_q <= 1'b0;
+      end else if (out_free && release_go) begin
+        out_joined_q <= head_q8.joined;
+      end
+    end
+
+    assign out_joined = out_joined_q;
+  end else begin : gen_bf16
+    assign queue_push       = take;
+    assign queue_write_word = queue_write_entry;
+
+    assign head_done        = tag_done_q[head.tag];
+    assign head_joined      = 1'b0;
+    assign release_last     = !head_is_read || (release_beat_q == head.last_beat);
+    assign release_addr     = release_slot_q;
+    assign release_beat     = head.tok.beat_base + release_beat_q;
+    assign release_err      = head_is_read && tag_err_q[head.tag];
+    assign release_size     = beat_count_t'(head.last_beat) + beat_count_t'(1);
+    assign out_joined       = 1'b0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_beat_q <= '0;
+        release_slot_q <= '0;
+      end else if (release_read) begin
+        release_beat_q <= release_last ? '0 : release_beat_q + beat_t'(1);
+        release_slot_q <= release_slot_q + slot_t'(1);
+      end
     end
   end
 
@@ -400,17 +573,18 @@ module ion_rob
       out_valid_q <= release_go;
       if (release_go) begin
         out_tok_q   <= head.tok;
-        out_beat_q  <= head.tok.beat_base + release_beat_q;
-        out_err_q   <= head_is_read && tag_err_q[head.tag];
+        out_beat_q  <= release_beat;
+        out_err_q   <= release_err;
         out_frees_q <= release_read && release_last;
         out_tag_q   <= head.tag;
-        out_size_q  <= beat_count_t'(head.last_beat) + beat_count_t'(1);
+        out_size_q  <= release_size;
       end
     end
   end
 
   // Free the tag and its beats once the last beat is taken
   assign tag_freed   = rel_valid_o && rel_ready_i && out_frees_q;
+  assign tags_freed  = tag_count_t'(tag_freed) + tag_count_t'(tag_freed && out_joined);
   assign beats_freed = out_size_q;
 
   assign rel_valid_o = out_valid_q;
@@ -459,7 +633,7 @@ module ion_rob
   // whose beats are still out
   assign release_owed = rel_ready_i
       && ((free_entries_q != AllEntries) || queue_data_valid_q || head_valid || out_valid_q)
-      && !(head_valid && head_is_read && !tag_done_q[head.tag] && !out_valid_q);
+      && !(head_valid && head_is_read && !head_done && !out_valid_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,14 +662,17 @@ module ion_rob
       if (tag_freed) begin
         tag_live_q[out_tag_q] <= 1'b0;
       end
+      if (tag_freed && out_joined) begin
+        tag_live_q[out_tag_q+tag_t'(1)] <= 1'b0;
+      end
       if (release_read && release_last) begin
-        release_tag_q <= release_tag_q + tag_t'(1);
+        release_tag_q <= release_tag_q + tag_t'(1) + tag_t'(head_joined);
       end
       if (write_valid_q) begin
         slot_written_q[write_addr_q] <= 1'b1;
       end
       if (release_read) begin
-        slot_written_q[release_slot_q] <= 1'b0;
+        slot_written_q[release_addr] <= 1'b0;
       end
     end
   end
@@ -517,7 +694,7 @@ module ion_rob
 
   ion_rob_release_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_read |-> tag_done_q[head.tag] && slot_written_q[release_slot_q])
+    release_read |-> tag_done_q[head.tag] && slot_written_q[release_addr])
   else $error("ion_rob: beat of tag %0d released before it returned", head.tag);
 
   ion_rob_tags_accounted :
@@ -597,6 +774,129 @@ module ion_rob
   ion_rob_ready_after_reset :
   assert property (@(posedge clk) !live_q |-> !req_ready_o)
   else $error("ion_rob: ready before the first cycle out of reset");
+
+  // Q8 rows
+  if (Cfg.quant) begin : gen_q8_checks
+    slot_t row_slot_q      [Tags];
+    logic  pair_open_q;
+    beat_t pair_base_q;
+    logic  row_open_q;
+    beat_t row_next_q;
+    beat_t row_open_last_q;
+    beat_t req_row_last;
+    beat_t head_row_last;
+    beat_t rel_row_last;
+    logic  rel_q8;
+
+    // Whether every slot of a row holds its returned beat
+    function automatic logic row_arrived(input logic [Beats-1:0] written, input slot_t first,
+                                         input beat_t last);
+      for (int unsigned beat = 0; beat < MaxRowBeats; beat++) begin
+        if (beat_t'(beat) <= last && !written[first+slot_t'(beat)]) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    assign req_row_last  = beat_t'(req_i.tok.row_beats >> 1);
+    assign head_row_last = beat_t'(head.tok.row_beats >> 1);
+    assign rel_row_last  = beat_t'(rel_o.tok.row_beats >> 1);
+    assign rel_q8        = (rel_o.tok.kind == TokRow) && rel_o.tok.q8;
+
+    // Record each row's first slot, the open split pair and the open released row
+    always_ff @(posedge clk) begin
+      if (issue) begin
+        row_slot_q[next_tag_q] <= write_slot_q - slot_t'(req_i.tok.beat_base);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pair_open_q     <= 1'b0;
+        pair_base_q     <= '0;
+        row_open_q      <= 1'b0;
+        row_next_q      <= '0;
+        row_open_last_q <= '0;
+      end else begin
+        if (take && req_is_read && req_i.tok.q8) begin
+          pair_open_q <= !pair_open_q && (req_last_beat != req_row_last);
+          pair_base_q <= beat_t'(req_i.beats);
+        end
+        if (rel_valid_o && rel_ready_i && rel_q8) begin
+          if (!row_open_q) begin
+            row_open_q      <= 1'b1;
+            row_next_q      <= '0;
+            row_open_last_q <= rel_row_last;
+          end else if (row_next_q + beat_t'(1) == row_open_last_q) begin
+            row_open_q <= 1'b0;
+          end else begin
+            row_next_q <= row_next_q + beat_t'(1);
+          end
+        end
+      end
+    end
+
+    // Requests follow the split rule
+    ion_rob_q8_row_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid_i && req_is_read && req_i.tok.q8 && !pair_open_q |->
+      req_i.tok.beat_base == '0 && req_last_beat <= req_row_last
+      && req_i.tok.row_beats >= 5'd4 && req_i.tok.row_beats <= 5'(MaxRowBeats))
+    else
+      $error(
+          "ion_rob: Q8 read of %0d beats at beat %0d in a row of %0d groups",
+          req_i.beats,
+          req_i.tok.beat_base,
+          req_i.tok.row_beats
+      );
+
+    ion_rob_q8_split_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid_i && pair_open_q |->
+      req_is_read && req_i.tok.q8 && req_i.tok.beat_base == pair_base_q
+      && 5'(req_i.tok.beat_base) + 5'(req_last_beat) == 5'(req_row_last))
+    else $error("ion_rob: second part of a split Q8 row expected at beat %0d", pair_base_q);
+
+    // A row's first release is its last beat, taken once the whole row is in the buffer
+    ion_rob_q8_lead_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_read && gen_q8.lead_pending |->
+      release_addr == row_slot_q[head.tag] + slot_t'(head_row_last))
+    else $error("ion_rob: last beat of tag %0d read from slot %0d", head.tag, release_addr);
+
+    ion_rob_q8_row_arrived :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_read && gen_q8.lead_pending |->
+      row_arrived(
+        slot_written_q, row_slot_q[head.tag], head_row_last
+    ))
+    else $error("ion_rob: Q8 row of tag %0d released before all its beats arrived", head.tag);
+
+    ion_rob_q8_last_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid_o && rel_q8 && !row_open_q |-> rel_o.beat == rel_row_last)
+    else $error("ion_rob: Q8 row opened with beat %0d, not its last beat", rel_o.beat);
+
+    // The other beats follow in order, each once, with nothing between them
+    ion_rob_q8_beat_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid_o && row_open_q |->
+      rel_q8 && rel_row_last == row_open_last_q && rel_o.beat == row_next_q)
+    else $error("ion_rob: beat %0d released where Q8 beat %0d was due", rel_o.beat, row_next_q);
+
+    // Every beat is free once every tag is, so no row's beats leak
+    ion_rob_q8_beats_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      free_tags_q == AllTags |-> free_beats_q == AllBeats)
+    else $error("ion_rob: %0d beats free with every tag free", free_beats_q);
+
+    // A joined tail tag is outstanding when it is freed with its first part
+    ion_rob_q8_joined_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tag_freed && out_joined |-> tag_live_q[out_tag_q+tag_t'(1)])
+    else $error("ion_rob: tail tag after tag %0d freed while not outstanding", out_tag_q);
+  end
 `endif
 
 endmodule
