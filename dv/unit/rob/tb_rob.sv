@@ -7,6 +7,14 @@ module tb_rob;
   localparam int unsigned CaseTimeout = 400_000;
   localparam int unsigned ErrorLimit = 20;
   localparam int unsigned ProgressLimit = 20_000;
+  localparam int unsigned ReportInterval = 50_000;
+
+  // Build under test
+`ifdef ION_BUILD_Q
+  localparam ion_cfg_t Cfg = IonCfgQ;
+`else
+  localparam ion_cfg_t Cfg = IonCfgS;
+`endif
 
   logic        clk = 1'b0;
   int unsigned passed;
@@ -18,7 +26,7 @@ module tb_rob;
   tb_rob_if u_if (.clk(clk));
 
   ion_rob #(
-      .Cfg(IonCfgS)
+      .Cfg(Cfg)
   ) u_dut (
       .clk           (clk),
       .rst_n         (u_if.rst_n),
@@ -71,6 +79,15 @@ module tb_rob;
     end
   end
 
+  // Report progress as the run goes
+  always @(posedge clk) begin
+    if (env != null && env.cycle % ReportInterval == 0 && env.cycle != 0) begin
+      $display(
+          "[tb_rob] cycle %0d: case %s, %0d units released, %0d reads and %0d beats outstanding",
+          env.cycle, env.profile.name, env.rel_count, env.reads_outstanding, env.beats_outstanding);
+    end
+  end
+
   task automatic start_case(input string name);
     $display("[tb_rob] case %s", name);
     env.profile = new();
@@ -106,6 +123,12 @@ module tb_rob;
         "[tb_rob] %s: %0d reads, %0d beats and %0d tokens released, %0d error beats, peak %0d reads and %0d beats outstanding",
         env.profile.name, env.ar_count, env.beats_released, env.tokens_released, env.error_beats,
         env.max_reads, env.max_beats);
+    if (env.q8_rows != 0) begin
+      $display(
+          "[tb_rob] %s: %0d Q8 rows, %0d split (%0d with only the last beat in the second part), errors on the first part only %0d, second only %0d, both %0d",
+          env.profile.name, env.q8_rows, env.q8_split_rows, env.q8_tail_rows, env.q8_err_first,
+          env.q8_err_second, env.q8_err_both);
+    end
     if (env.errors == errors_before) begin
       passed++;
       $display("[tb_rob] %s: passed", env.profile.name);
@@ -136,6 +159,222 @@ module tb_rob;
       env.report($sformatf("%s: %0d in %0d cycles, below %0d%%", what, count, span, percent));
     end
   endfunction
+
+  // Release of Q8 rows, build Q only
+  task automatic run_q8_cases();
+    int unsigned errors_before;
+    int unsigned cycles;
+    int unsigned gaps;
+    string       missing;
+
+    // Every dimension, with every split point of its row
+    errors_before = env.errors;
+    start_case("Q8 dimension and split sweep");
+    env.profile.q8_percent = 100;
+    env.profile.dim_sweep = 1'b1;
+    env.profile.split_sweep = 1'b1;
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 200;
+    env.profile.ar_rate = 80;
+    env.profile.r_rate = 80;
+    env.profile.rel_rate = 80;
+    env.profile.err_percent = 2;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 2;
+    env.profile.rows_min = Q8MaxBeats;
+    env.profile.rows_max = Q8MaxBeats + 4;
+    env.profile.jobs = 2 * Q8Dims;
+    wait_idle();
+    for (int unsigned dim = 0; dim < Q8Dims; dim++) begin
+      $display("[tb_rob] D = %0d: %0d rows, %0d split", Q8DimMin + Q8DimStep * dim,
+               env.q8_dim_rows[dim], env.q8_dim_splits[dim]);
+    end
+    missing = env.missing_splits();
+    if (missing != "") begin
+      env.report($sformatf("no Q8 row released at dimension/split point%s", missing));
+    end
+    end_case(errors_before);
+
+    // bf16 and Q8 jobs mixed, random order, latency and backpressure
+    errors_before = env.errors;
+    start_case("Q8 and bf16 mixed");
+    env.profile.q8_percent = 50;
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 300;
+    env.profile.ar_rate = 80;
+    env.profile.r_rate = 70;
+    env.profile.rel_rate = 70;
+    env.profile.err_percent = 2;
+    env.profile.split_percent = 30;
+    env.profile.rows_max = 12;
+    env.profile.jobs = 60;
+    wait_idle();
+    if (env.q8_rows == 0 || env.q8_split_rows == 0 || env.beats_released <= env.q8_rows * 3) begin
+      env.report("the mixed case released no Q8 rows, no split rows or no bf16 rows");
+    end
+    end_case(errors_before);
+
+    // Errors on either part of split rows
+    errors_before = env.errors;
+    start_case("Q8 split rows with errors");
+    env.profile.q8_percent = 100;
+    env.profile.latency_max = 150;
+    env.profile.r_rate = 70;
+    env.profile.err_percent = 12;
+    env.profile.split_percent = 60;
+    env.profile.jobs = 40;
+    wait_idle();
+    if (env.q8_err_first == 0 || env.q8_err_second == 0 || env.q8_err_both == 0
+        || env.q8_tail_rows == 0) begin
+      env.report($sformatf(
+                 "split rows with errors on the first part %0d, second %0d, both %0d, tail-only %0d",
+                 env.q8_err_first,
+                 env.q8_err_second,
+                 env.q8_err_both,
+                 env.q8_tail_rows
+                 ));
+    end
+    end_case(errors_before);
+
+    // Second parts that reach the unit long after their first parts returned
+    errors_before = env.errors;
+    start_case("Q8 split rows with request gaps");
+    env.profile.q8_percent = 100;
+    env.profile.req_rate = 15;
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 8;
+    env.profile.split_percent = 70;
+    env.profile.rows_max = 12;
+    env.profile.jobs = 40;
+    wait_idle();
+    if (env.ar_count <= MaxReads) begin
+      env.report($sformatf("%0d reads, too few to reuse every tag", env.ar_count));
+    end
+    end_case(errors_before);
+
+    // Every buffer beat reserved by Q8 rows whose last beats are held back
+    errors_before = env.errors;
+    start_case("Q8 buffer full waiting for last beats");
+    env.profile.q8_percent = 100;
+    env.profile.latency_min = 20;
+    env.profile.latency_max = 60;
+    env.profile.last_delay_min = 1500;
+    env.profile.last_delay_max = 2500;
+    env.profile.split_percent = 40;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 2;
+    env.profile.rows_min = 30;
+    env.profile.rows_max = 60;
+    env.profile.jobs = 8;
+    wait_idle();
+    $display(
+        "[tb_rob] peak of %0d rows waiting for their last beats, %0d cycles of second parts waiting for space",
+        env.max_waiting_rows, env.second_waits);
+    if (env.max_beats <= MaxBeats - Q8MaxBeats || env.second_waits == 0) begin
+      env.report($sformatf(
+                 "peak of %0d beats outstanding and %0d second-part waits, expected over %0d and some",
+                 env.max_beats,
+                 env.second_waits,
+                 MaxBeats - Q8MaxBeats
+                 ));
+    end
+    end_case(errors_before);
+
+    // Heavy backpressure on release
+    errors_before = env.errors;
+    start_case("Q8 release backpressure");
+    env.profile.q8_percent = 70;
+    env.profile.latency_max = 20;
+    env.profile.rel_rate = 10;
+    env.profile.split_percent = 40;
+    env.profile.jobs = 20;
+    wait_idle();
+    end_case(errors_before);
+
+    // Returned Q8 rows leave one beat per cycle
+    errors_before = env.errors;
+    start_case("Q8 release without bubbles");
+    env.profile.q8_percent = 70;
+    env.profile.latency_max = 20;
+    env.profile.rel_rate = 0;
+    env.profile.split_percent = 50;
+    env.profile.beats_max = 6;
+    env.profile.bags_max = 3;
+    env.profile.rows_max = 5;
+    env.profile.jobs = 6;
+    while (env.stimulus.jobs_made < env.profile.jobs || env.stimulus.pending.size() != 0
+           || u_if.req_valid || !env.all_returned()) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    env.force_rel_ready = 1'b1;
+    cycles = 0;
+    gaps = 0;
+    while (env.expected.size() != 0 && cycles < 2000) begin
+      if (!u_if.rel_valid) begin
+        gaps++;
+        $display("[tb_rob] no release in cycle %0d, %0d entries left", env.cycle,
+                 env.expected.size());
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    $display("[tb_rob] %0d units released in %0d cycles with %0d gaps", env.rel_count, cycles,
+             gaps);
+    if (gaps != 0) begin
+      env.report($sformatf("%0d cycles without a release while returned data waited", gaps));
+    end
+    wait_idle();
+    end_case(errors_before);
+
+    // Reset with the buffer full of Q8 reads, then a request in the first cycle
+    errors_before = env.errors;
+    start_case("Q8 reset with reads outstanding");
+    env.profile.q8_percent = 100;
+    env.profile.latency_min = 5000;
+    env.profile.latency_max = 5000;
+    env.profile.split_percent = 50;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 1;
+    env.profile.rows_min = 200;
+    env.profile.rows_max = 200;
+    env.profile.jobs = 1;
+    cycles = 0;
+    while (env.reads_outstanding < MaxReads && env.beats_outstanding <= MaxBeats - Q8MaxBeats
+           && cycles < 5000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    $display("[tb_rob] %0d reads and %0d beats outstanding at reset", env.reads_outstanding,
+             env.beats_outstanding);
+    if (env.reads_outstanding < MaxReads && env.beats_outstanding <= MaxBeats - Q8MaxBeats) begin
+      env.report($sformatf(
+                 "only %0d reads and %0d beats outstanding before reset",
+                 env.reads_outstanding,
+                 env.beats_outstanding
+                 ));
+    end
+    apply_reset();
+    env.profile.latency_min = 1;
+    env.profile.latency_max = 100;
+    env.profile.q8_percent = 60;
+    env.profile.rows_min = 0;
+    env.profile.rows_max = 10;
+    env.profile.bags_min = 1;
+    env.profile.bags_max = 3;
+    env.profile.jobs = 10;
+    env.stimulus.jobs_made = 0;
+    @(posedge clk);
+    if (!u_if.req_valid) begin
+      env.report("no request in the first cycle after reset");
+    end
+    wait_idle();
+    end_case(errors_before);
+
+    $display(
+        "[tb_rob] last beat of split rows released with the first part's beat_base %0d times, the second part's %0d times",
+        env.q8_lead_tok_first, env.q8_lead_tok_second);
+  endtask
 
   initial begin
     int unsigned errors_before;
@@ -383,6 +622,10 @@ module tb_rob;
     end
     wait_idle();
     end_case(errors_before);
+
+    if (Cfg.quant) begin
+      run_q8_cases();
+    end
 
     $display("[tb_rob] %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);

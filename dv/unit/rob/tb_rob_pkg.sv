@@ -9,52 +9,117 @@ package tb_rob_pkg;
   localparam int unsigned PageBeats = 128;
   localparam int unsigned DropLatencyMax = 2;
 
+  // Q8 rows: D from 64 to 256 in steps of 16, read as (G >> 1) + 1 beats of G = D/16 groups
+  localparam int unsigned Q8DimMin = 64;
+  localparam int unsigned Q8DimMax = 256;
+  localparam int unsigned Q8DimStep = 16;
+  localparam int unsigned Q8Dims = (Q8DimMax - Q8DimMin) / Q8DimStep + 1;
+  localparam int unsigned Q8MaxBeats = (Q8DimMax / 16 / 2) + 1;
+
+  function automatic int unsigned q8_read_beats(input int unsigned groups);
+    return (groups >> 1) + 1;
+  endfunction
+
   // Traffic knobs of one test case
   class tb_rob_profile;
-    string       name          = "default";
-    int unsigned req_rate      = 100;
-    int unsigned ar_rate       = 100;
-    int unsigned r_rate        = 100;
-    int unsigned rel_rate      = 100;
-    int unsigned latency_min   = 1;
-    int unsigned latency_max   = 40;
-    int unsigned err_percent   = 0;
-    int unsigned beats_min     = 4;
-    int unsigned beats_max     = 16;
-    int unsigned split_percent = 10;
-    int unsigned bags_min      = 0;
-    int unsigned bags_max      = 3;
-    int unsigned rows_min      = 0;
-    int unsigned rows_max      = 10;
-    int unsigned jobs          = 20;
+    string       name           = "default";
+    int unsigned req_rate       = 100;
+    int unsigned ar_rate        = 100;
+    int unsigned r_rate         = 100;
+    int unsigned rel_rate       = 100;
+    int unsigned latency_min    = 1;
+    int unsigned latency_max    = 40;
+    int unsigned err_percent    = 0;
+    int unsigned beats_min      = 4;
+    int unsigned beats_max      = 16;
+    int unsigned split_percent  = 10;
+    int unsigned bags_min       = 0;
+    int unsigned bags_max       = 3;
+    int unsigned rows_min       = 0;
+    int unsigned rows_max       = 10;
+    int unsigned jobs           = 20;
+
+    // Q8 tables: share of jobs, dimension range, and the sweeps of the directed cases
+    int unsigned q8_percent     = 0;
+    int unsigned dim_min        = Q8DimMin;
+    int unsigned dim_max        = Q8DimMax;
+    bit          dim_sweep      = 1'b0;
+    bit          split_sweep    = 1'b0;
+
+    // Extra wait before the beat that holds a Q8 row's last beat
+    int unsigned last_delay_min = 0;
+    int unsigned last_delay_max = 0;
   endclass
 
   // One row read as sent and as memory returned it
   class tb_rob_read;
     ion_row_req_t                 req;
     int unsigned                  number;
-    logic         [DataWidth-1:0] data        [$];
+    logic         [DataWidth-1:0] data             [$];
     bit                           err;
     int unsigned                  returned;
+    int unsigned                  released;
     int unsigned                  ready_cycle;
+    int unsigned                  last_ready_cycle;
+    bit                           holds_row_last;
 
     function new(input ion_row_req_t req, input int unsigned number);
-      this.req      = req;
-      this.number   = number;
-      this.err      = 1'b0;
+      this.req = req;
+      this.number = number;
+      this.err = 1'b0;
       this.returned = 0;
+      this.released = 0;
+      this.holds_row_last = req.tok.q8
+          && int'(req.tok.beat_base) + int'(req.beats) == q8_read_beats(req.tok.row_beats);
     endfunction
 
     function int unsigned beats();
       return int'(req.beats);
     endfunction
+
+    function int unsigned base();
+      return int'(req.tok.beat_base);
+    endfunction
   endclass
 
-  // One entry of the expected release order
+  // One entry of the expected release order: a token, a bf16 read, or a Q8 row of one or two reads
   class tb_rob_entry;
     ion_row_req_t req;
     tb_rob_read   read;
+    tb_rob_read   parts    [$];
     int unsigned  released;
+
+    function bit q8();
+      return req.tok.kind == TokRow && req.tok.q8;
+    endfunction
+
+    // Read beats of the whole Q8 row
+    function int unsigned row_beats();
+      return q8_read_beats(req.tok.row_beats);
+    endfunction
+
+    function int unsigned parts_beats();
+      int unsigned sum;
+      sum = 0;
+      foreach (parts[index]) begin
+        sum += parts[index].beats();
+      end
+      return sum;
+    endfunction
+
+    // Row beat of the n-th release of a Q8 row: the last beat, then the rest in order
+    function int unsigned q8_beat(input int unsigned n);
+      return (n == 0) ? row_beats() - 1 : n - 1;
+    endfunction
+
+    function tb_rob_read part_of(input int unsigned beat);
+      foreach (parts[index]) begin
+        if (beat >= parts[index].base() && beat < parts[index].base() + parts[index].beats()) begin
+          return parts[index];
+        end
+      end
+      return null;
+    endfunction
   endclass
 
   // Request stream of whole jobs
@@ -83,9 +148,10 @@ package tb_rob_pkg;
       return tok;
     endfunction
 
+    // Add one row: row_beats read beats, and for a Q8 row its group count
     function void add_row(input tb_rob_profile profile, input int unsigned slot,
                           input int unsigned bag, input int unsigned row,
-                          input int unsigned row_beats);
+                          input int unsigned row_beats, input bit q8, input int unsigned groups);
       ion_row_req_t req;
       int unsigned first_part;
       logic [AddrWidth-13:0] page;
@@ -93,13 +159,19 @@ package tb_rob_pkg;
       page = (AddrWidth - 12)'({$urandom, $urandom});
       req = '0;
       req.tok = random_tok(TokRow, slot, bag);
-      req.tok.row_beats = 5'(row_beats);
+      req.tok.row_beats = 5'(q8 ? groups : row_beats);
+      req.tok.q8 = q8;
       req.tok.partial = PartialWidth'(row % Partials);
       req.tok.first = (row < Partials);
 
-      // Split a row across a page boundary
-      if (row_beats > 1 && $urandom_range(99) < profile.split_percent) begin
+      // Split a row across a page boundary, at every point in turn in the sweep
+      first_part = 0;
+      if (profile.split_sweep) begin
+        first_part = row % row_beats;
+      end else if (row_beats > 1 && $urandom_range(99) < profile.split_percent) begin
         first_part = $urandom_range(row_beats - 1, 1);
+      end
+      if (first_part != 0) begin
         req.addr = {page, 12'((PageBeats - first_part) * BeatBytes)};
         req.beats = BeatCountWidth'(first_part);
         req.tok.beat_base = '0;
@@ -120,17 +192,32 @@ package tb_rob_pkg;
       int unsigned  slot;
       int unsigned  row_beats;
       int unsigned  bags;
+      int unsigned  groups;
+      bit           q8;
       ion_row_req_t token;
 
       slot = next_slot;
       next_slot = (next_slot + 1) % NumJobs;
       row_beats = $urandom_range(profile.beats_max, profile.beats_min);
+
+      // A job reads one table, bf16 or Q8
+      q8 = ($urandom_range(99) < profile.q8_percent);
+      groups = 0;
+      if (q8) begin
+        if (profile.dim_sweep) begin
+          groups = (Q8DimMin + Q8DimStep * (jobs_made % Q8Dims)) / 16;
+        end else begin
+          groups = $urandom_range(profile.dim_max / 16, profile.dim_min / 16);
+        end
+        row_beats = q8_read_beats(groups);
+      end
+
       bags = $urandom_range(profile.bags_max, profile.bags_min);
       for (int unsigned bag = 0; bag < bags; bag++) begin
         int unsigned rows;
         rows = $urandom_range(profile.rows_max, profile.rows_min);
         for (int unsigned row = 0; row < rows; row++) begin
-          add_row(profile, slot, bag, row, row_beats);
+          add_row(profile, slot, bag, row, row_beats, q8, groups);
         end
         token = '0;
         token.addr = AddrWidth'({$urandom, $urandom});
@@ -151,12 +238,12 @@ package tb_rob_pkg;
     tb_rob_profile                   profile;
     tb_rob_stimulus                  stimulus;
 
-    tb_rob_entry                     expected          [     $];
-    tb_rob_read                      awaiting_ar       [     $];
-    tb_rob_read                      in_memory         [RowIds] [$];
-    int unsigned                     beat_of           [RowIds];
-    int unsigned                     drops_due         [     $];
-    logic             [JobWidth-1:0] drop_jobs         [     $];
+    tb_rob_entry                     expected           [     $];
+    tb_rob_read                      awaiting_ar        [     $];
+    tb_rob_read                      in_memory          [RowIds] [         $];
+    int unsigned                     beat_of            [RowIds];
+    int unsigned                     drops_due          [     $];
+    logic             [JobWidth-1:0] drop_jobs          [     $];
 
     int unsigned                     cycle;
     int unsigned                     errors;
@@ -187,12 +274,30 @@ package tb_rob_pkg;
     bit                              hold_memory;
     bit                              generate_more;
 
+    // Q8 measurements
+    int unsigned                     q8_rows;
+    int unsigned                     q8_split_rows;
+    int unsigned                     q8_tail_rows;
+    int unsigned                     q8_dim_rows        [Q8Dims];
+    int unsigned                     q8_dim_splits      [Q8Dims];
+    bit                              q8_split_seen      [Q8Dims] [Q8MaxBeats];
+    int unsigned                     q8_err_first;
+    int unsigned                     q8_err_second;
+    int unsigned                     q8_err_both;
+    int unsigned                     q8_lead_tok_first;
+    int unsigned                     q8_lead_tok_second;
+    int unsigned                     second_waits;
+    int unsigned                     waiting_rows;
+    int unsigned                     max_waiting_rows;
+
     function new(input virtual tb_rob_if vif);
       this.vif = vif;
       profile  = new();
       stimulus = new();
       errors   = 0;
       cycle    = 0;
+      q8_lead_tok_first  = 0;
+      q8_lead_tok_second = 0;
       clear();
       clear_stats();
     endfunction
@@ -221,6 +326,37 @@ package tb_rob_pkg;
       last_r           = 0;
       first_rel        = 0;
       last_rel         = 0;
+      q8_rows          = 0;
+      q8_split_rows    = 0;
+      q8_tail_rows     = 0;
+      q8_err_first     = 0;
+      q8_err_second    = 0;
+      q8_err_both      = 0;
+      second_waits     = 0;
+      max_waiting_rows = 0;
+      foreach (q8_dim_rows[dim]) begin
+        q8_dim_rows[dim]   = 0;
+        q8_dim_splits[dim] = 0;
+        foreach (q8_split_seen[dim][point]) begin
+          q8_split_seen[dim][point] = 1'b0;
+        end
+      end
+    endfunction
+
+    // Split points that no released Q8 row of that dimension used, as text
+    function string missing_splits();
+      string text;
+      text = "";
+      for (int unsigned dim = 0; dim < Q8Dims; dim++) begin
+        int unsigned beats;
+        beats = q8_read_beats((Q8DimMin + Q8DimStep * dim) / 16);
+        for (int unsigned point = 0; point < beats; point++) begin
+          if (!q8_split_seen[dim][point]) begin
+            text = {text, $sformatf(" D=%0d/%0d", Q8DimMin + Q8DimStep * dim, point)};
+          end
+        end
+      end
+      return text;
     endfunction
 
     // Forget everything in flight, as a reset does
@@ -238,6 +374,7 @@ package tb_rob_pkg;
       reads_issued      = 0;
       reads_outstanding = 0;
       beats_outstanding = 0;
+      waiting_rows      = 0;
       req_taken         = 1'b0;
       rel_stalled       = 1'b0;
       force_rel_ready   = 1'b0;
@@ -298,8 +435,11 @@ package tb_rob_pkg;
 
       // Read data, reordered across IDs
       vif.r_valid   = 1'b0;
+      // A beat that holds a Q8 row's last beat may wait longer than the rest of its read
       for (int unsigned id = 0; id < RowIds; id++) begin
-        if (in_memory[id].size() != 0 && in_memory[id][0].ready_cycle <= cycle) begin
+        if (in_memory[id].size() != 0 && in_memory[id][0].ready_cycle <= cycle
+            && (beat_of[id] + 1 < in_memory[id][0].beats()
+                || in_memory[id][0].last_ready_cycle <= cycle)) begin
           ready_ids.push_back(id);
         end
       end
@@ -333,6 +473,9 @@ package tb_rob_pkg;
 
       check_release();
       check_drop();
+      if (vif.req_valid && !vif.req_ready && vif.req.tok.q8 && vif.req.tok.beat_base != '0) begin
+        second_waits++;
+      end
       take_request();
       take_ar();
       take_r();
@@ -344,6 +487,24 @@ package tb_rob_pkg;
         return;
       end
       req_taken = 1'b1;
+
+      // The second part of a split Q8 row joins the row that its first part opened
+      if (vif.req.tok.kind == TokRow && vif.req.tok.q8 && vif.req.tok.beat_base != '0) begin
+        tb_rob_read read;
+        entry = (expected.size() != 0) ? expected[$] : null;
+        if (entry == null || !entry.q8() || entry.parts.size() != 1
+            || entry.parts[0].beats() != int'(vif.req.tok.beat_base)) begin
+          report($sformatf(
+                 "second part at beat %0d follows no open split row", vif.req.tok.beat_base));
+          return;
+        end
+        read = new(vif.req, reads_accepted);
+        reads_accepted++;
+        awaiting_ar.push_back(read);
+        entry.parts.push_back(read);
+        return;
+      end
+
       entry = new();
       entry.req = vif.req;
       entry.released = 0;
@@ -351,6 +512,13 @@ package tb_rob_pkg;
         entry.read = new(vif.req, reads_accepted);
         reads_accepted++;
         awaiting_ar.push_back(entry.read);
+        if (entry.q8()) begin
+          entry.parts.push_back(entry.read);
+          waiting_rows++;
+          if (waiting_rows > max_waiting_rows) begin
+            max_waiting_rows = waiting_rows;
+          end
+        end
       end
       expected.push_back(entry);
     endfunction
@@ -402,6 +570,10 @@ package tb_rob_pkg;
       end
       latency = $urandom_range(profile.latency_max, profile.latency_min);
       read.ready_cycle = cycle + latency;
+      read.last_ready_cycle = read.ready_cycle;
+      if (read.holds_row_last) begin
+        read.last_ready_cycle += $urandom_range(profile.last_delay_max, profile.last_delay_min);
+      end
       in_memory[vif.ar.id%RowIds].push_back(read);
     endfunction
 
@@ -428,6 +600,9 @@ package tb_rob_pkg;
       if (vif.r.last) begin
         void'(in_memory[id].pop_front());
         beat_of[id] = 0;
+        if (read.holds_row_last) begin
+          waiting_rows--;
+        end
       end
     endfunction
 
@@ -463,7 +638,9 @@ package tb_rob_pkg;
       entry = expected[0];
       want = '0;
       want.tok = entry.req.tok;
-      if (entry.req.tok.kind == TokRow) begin
+      if (entry.q8()) begin
+        check_q8_release(entry);
+      end else if (entry.req.tok.kind == TokRow) begin
         if (entry.read.returned != entry.read.beats()) begin
           vif.release_wrong = 1'b1;
           report($sformatf(
@@ -521,6 +698,106 @@ package tb_rob_pkg;
         end
         void'(expected.pop_front());
         tokens_released++;
+      end
+    endfunction
+
+    // One beat of a Q8 row, against the row's own reads
+    function void check_q8_release(input tb_rob_entry entry);
+      tb_rob_read  part;
+      ion_rel_t    want;
+      int unsigned beat;
+      int unsigned dim;
+      bit          complete;
+
+      // Every beat of the row, both parts of a split row included, must have arrived
+      complete = (entry.parts_beats() == entry.row_beats());
+      foreach (entry.parts[index]) begin
+        if (entry.parts[index].returned != entry.parts[index].beats()) begin
+          complete = 1'b0;
+        end
+      end
+      if (!complete) begin
+        vif.release_wrong = 1'b1;
+        report($sformatf(
+               "Q8 row of read %0d released at its unit %0d with %0d of %0d beats taken, not all returned",
+               entry.parts[0].number,
+               entry.released,
+               entry.parts_beats(),
+               entry.row_beats()
+               ));
+        void'(expected.pop_front());
+        return;
+      end
+
+      beat = entry.q8_beat(entry.released);
+      part = entry.part_of(beat);
+      want = '0;
+      want.tok = part.req.tok;
+      want.data = part.data[beat-part.base()];
+      want.beat = RowBeatWidth'(beat);
+      want.err = part.err;
+
+      // The beat_base of the last beat of a split row is left open by the build Q rules
+      if (entry.released == 0 && entry.parts.size() == 2) begin
+        if (vif.rel.tok.beat_base == entry.parts[1].req.tok.beat_base) begin
+          q8_lead_tok_second++;
+        end else if (vif.rel.tok.beat_base == entry.parts[0].req.tok.beat_base) begin
+          q8_lead_tok_first++;
+        end
+        want.tok.beat_base = vif.rel.tok.beat_base;
+        if (vif.rel.tok.beat_base != entry.parts[0].req.tok.beat_base
+            && vif.rel.tok.beat_base != entry.parts[1].req.tok.beat_base) begin
+          want.tok.beat_base = entry.parts[1].req.tok.beat_base;
+        end
+      end
+
+      if (vif.rel.data !== want.data || vif.rel.beat !== want.beat || vif.rel.err !== want.err
+          || vif.rel.tok !== want.tok) begin
+        vif.release_wrong = 1'b1;
+        report($sformatf(
+               "Q8 row of read %0d, unit %0d: got beat %0d err %b kind %0d q8 %b job %0d, expected beat %0d err %b job %0d%s%s",
+               entry.parts[0].number,
+               entry.released,
+               vif.rel.beat,
+               vif.rel.err,
+               vif.rel.tok.kind,
+               vif.rel.tok.q8,
+               vif.rel.tok.job,
+               want.beat,
+               want.err,
+               want.tok.job,
+               vif.rel.data !== want.data ? ", data differs" : "",
+               vif.rel.tok !== want.tok ? ", token fields differ" : ""
+               ));
+      end
+      // A read is done with once every one of its own beats has left
+      entry.released++;
+      beats_released++;
+      part.released++;
+      if (part.released == part.beats()) begin
+        reads_outstanding--;
+        beats_outstanding -= part.beats();
+      end
+      if (entry.released == entry.row_beats()) begin
+        void'(expected.pop_front());
+        dim = (int'(entry.req.tok.row_beats) * 16 - Q8DimMin) / Q8DimStep;
+        q8_rows++;
+        q8_dim_rows[dim]++;
+        q8_split_seen[dim][entry.parts[0].beats()%entry.row_beats()] = 1'b1;
+        if (entry.parts.size() == 2) begin
+          q8_split_rows++;
+          q8_dim_splits[dim]++;
+          if (entry.parts[1].beats() == 1) begin
+            q8_tail_rows++;
+          end
+          if (entry.parts[0].err && entry.parts[1].err) begin
+            q8_err_both++;
+          end else if (entry.parts[0].err) begin
+            q8_err_first++;
+          end else if (entry.parts[1].err) begin
+            q8_err_second++;
+          end
+        end
       end
     endfunction
 
