@@ -776,6 +776,7 @@ module ion_rob
   else $error("ion_rob: ready before the first cycle out of reset");
 
   // Q8 rows
+  // Each property is a single expression, so that the proofs can take it as it is.
   if (Cfg.quant) begin : gen_q8_checks
     slot_t row_slot_q      [Tags];
     logic  pair_open_q;
@@ -785,6 +786,7 @@ module ion_rob
     beat_t row_open_last_q;
     beat_t req_row_last;
     beat_t head_row_last;
+    slot_t head_row_slot;
     beat_t rel_row_last;
     logic  rel_q8;
 
@@ -801,6 +803,7 @@ module ion_rob
 
     assign req_row_last  = beat_t'(req_i.tok.row_beats >> 1);
     assign head_row_last = beat_t'(head.tok.row_beats >> 1);
+    assign head_row_slot = row_slot_q[head.tag];
     assign rel_row_last  = beat_t'(rel_o.tok.row_beats >> 1);
     assign rel_q8        = (rel_o.tok.kind == TokRow) && rel_o.tok.q8;
 
@@ -840,9 +843,9 @@ module ion_rob
     // Requests follow the split rule
     ion_rob_q8_row_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid_i && req_is_read && req_i.tok.q8 && !pair_open_q |->
-      req_i.tok.beat_base == '0 && req_last_beat <= req_row_last
-      && req_i.tok.row_beats >= 5'd4 && req_i.tok.row_beats <= 5'(MaxRowBeats))
+      !(req_valid_i && req_is_read && req_i.tok.q8 && !pair_open_q)
+      || (req_i.tok.beat_base == '0 && req_last_beat <= req_row_last
+          && req_i.tok.row_beats >= 5'd4 && req_i.tok.row_beats <= 5'(MaxRowBeats)))
     else
       $error(
           "ion_rob: Q8 read of %0d beats at beat %0d in a row of %0d groups",
@@ -853,48 +856,48 @@ module ion_rob
 
     ion_rob_q8_split_pair :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid_i && pair_open_q |->
-      req_is_read && req_i.tok.q8 && req_i.tok.beat_base == pair_base_q
-      && 5'(req_i.tok.beat_base) + 5'(req_last_beat) == 5'(req_row_last))
+      !(req_valid_i && pair_open_q)
+      || (req_is_read && req_i.tok.q8 && req_i.tok.beat_base == pair_base_q
+          && 5'(req_i.tok.beat_base) + 5'(req_last_beat) == 5'(req_row_last)))
     else $error("ion_rob: second part of a split Q8 row expected at beat %0d", pair_base_q);
 
     // A row's first release is its last beat, taken once the whole row is in the buffer
     ion_rob_q8_lead_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_read && gen_q8.lead_pending |->
-      release_addr == row_slot_q[head.tag] + slot_t'(head_row_last))
+      !(release_read && gen_q8.lead_pending)
+      || release_addr == head_row_slot + slot_t'(head_row_last))
     else $error("ion_rob: last beat of tag %0d read from slot %0d", head.tag, release_addr);
 
     ion_rob_q8_row_arrived :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_read && gen_q8.lead_pending |->
-      row_arrived(
-        slot_written_q, row_slot_q[head.tag], head_row_last
+      !(release_read && gen_q8.lead_pending)
+      || row_arrived(
+        slot_written_q, head_row_slot, head_row_last
     ))
     else $error("ion_rob: Q8 row of tag %0d released before all its beats arrived", head.tag);
 
     ion_rob_q8_last_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid_o && rel_q8 && !row_open_q |-> rel_o.beat == rel_row_last)
+      !(rel_valid_o && rel_q8 && !row_open_q) || rel_o.beat == rel_row_last)
     else $error("ion_rob: Q8 row opened with beat %0d, not its last beat", rel_o.beat);
 
     // The other beats follow in order, each once, with nothing between them
     ion_rob_q8_beat_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid_o && row_open_q |->
-      rel_q8 && rel_row_last == row_open_last_q && rel_o.beat == row_next_q)
+      !(rel_valid_o && row_open_q)
+      || (rel_q8 && rel_row_last == row_open_last_q && rel_o.beat == row_next_q))
     else $error("ion_rob: beat %0d released where Q8 beat %0d was due", rel_o.beat, row_next_q);
 
     // Every beat is free once every tag is, so no row's beats leak
     ion_rob_q8_beats_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-      free_tags_q == AllTags |-> free_beats_q == AllBeats)
+      free_tags_q != AllTags || free_beats_q == AllBeats)
     else $error("ion_rob: %0d beats free with every tag free", free_beats_q);
 
     // A joined tail tag is outstanding when it is freed with its first part
     ion_rob_q8_joined_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tag_freed && out_joined |-> tag_live_q[out_tag_q+tag_t'(1)])
+      !(tag_freed && out_joined) || tag_live_q[out_tag_q+tag_t'(1)])
     else $error("ion_rob: tail tag after tag %0d freed while not outstanding", out_tag_q);
   end
 `endif
