@@ -125,6 +125,78 @@ void ion_fp_kahan(unsigned int s, unsigned int c, unsigned int p, unsigned int *
   *s_out = t;
 }
 
+/* Kahan update with a low product part, for Q8 rows in weighted-sum mode */
+void ion_fp_kahan_lo(unsigned int s, unsigned int c, unsigned int p_hi, unsigned int p_lo,
+                     unsigned int *s_out, unsigned int *c_out)
+{
+  uint32_t y;
+  uint32_t t;
+  uint32_t z;
+
+  if (poisons(s, p_hi)) {
+    *s_out = CANON_NAN;
+    *c_out = 0;
+    return;
+  }
+  if (is_inf(s)) {
+    *s_out = s;
+    *c_out = c;
+    return;
+  }
+  if (is_inf(p_hi)) {
+    *s_out = p_hi;
+    *c_out = 0;
+    return;
+  }
+
+  y = add32(p_hi, c);
+  t = add32(s, y);
+  if (is_inf(t)) {
+    *s_out = t;
+    *c_out = 0;
+    return;
+  }
+  z = sub32(t, s);
+  *c_out = add32(sub32(y, z), p_lo);
+  *s_out = t;
+}
+
+/* Dequantize one Q8 code */
+unsigned int ion_fp_dequant(unsigned int q, unsigned int scale, unsigned int bias)
+{
+  return add32(mul32(scale, as_bits((float)(q & 0xFFu))), bias);
+}
+
+/* Split w*x into p_hi and the remainder p_lo. The product of a binary32 and a
+   bfloat16 value has at most 32 significant bits, so the double product and
+   the double difference are exact and only the final cast rounds. */
+void ion_fp_mul_split(unsigned int x, unsigned int w16, unsigned int *p_hi, unsigned int *p_lo)
+{
+  uint32_t w;
+  uint32_t hi;
+  volatile double product;
+  volatile double remainder;
+  volatile float low;
+
+  w = (w16 & 0xFFFFu) << 16;
+  hi = mul32(x, w);
+  *p_hi = hi;
+  if (is_nan(hi) || is_inf(hi)) {
+    *p_lo = 0;
+    return;
+  }
+  product = (double)as_float(x) * (double)as_float(w);
+  remainder = product - (double)as_float(hi);
+  low = (float)remainder;
+  *p_lo = as_bits(low);
+}
+
+/* Canonical NaN, other values as they are */
+unsigned int ion_fp_canon(unsigned int x)
+{
+  return canon(x);
+}
+
 unsigned int ion_fp_max(unsigned int a, unsigned int b)
 {
   if (is_nan(a) || is_nan(b)) {

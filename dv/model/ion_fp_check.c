@@ -12,6 +12,11 @@ void ion_fp_node(unsigned int s1, unsigned int c1, unsigned int s2, unsigned int
 void ion_fp_pass(unsigned int s, unsigned int c, unsigned int *s_out, unsigned int *c_out);
 unsigned int ion_fp_final(unsigned int s, unsigned int c);
 unsigned int ion_fp_to_bf16(unsigned int v);
+void ion_fp_kahan_lo(unsigned int s, unsigned int c, unsigned int p_hi, unsigned int p_lo,
+                     unsigned int *s_out, unsigned int *c_out);
+unsigned int ion_fp_dequant(unsigned int q, unsigned int scale, unsigned int bias);
+void ion_fp_mul_split(unsigned int x, unsigned int w16, unsigned int *p_hi, unsigned int *p_lo);
+unsigned int ion_fp_canon(unsigned int x);
 
 #define ONE 0x3F800000u
 #define TWO 0x40000000u
@@ -156,6 +161,91 @@ int main(void)
   expect("bf16 nan", ion_fp_to_bf16(0x7F800001u), 0x7FC0);
   expect("bf16 -nan", ion_fp_to_bf16(0xFFFFFFFFu), 0x7FC0);
   expect("bf16 -0", ion_fp_to_bf16(MZERO), 0x8000);
+
+  /* Check Q8 dequantization */
+  printf("checking dequant\n");
+  expect("dequant folded-weight case", ion_fp_dequant(1, 0x3F800001u, 0xBF800000u), ULP23);
+  expect("dequant code 255", ion_fp_dequant(255, 0x3C000000u, 0xC0000000u), 0xBC000000u);
+  expect("dequant product tie", ion_fp_dequant(3, 0x3F800001u, 0), 0x40400002u);
+  expect("dequant sum tie", ion_fp_dequant(1, ONE, ULP24), ONE);
+  expect("dequant code 0, bias -0", ion_fp_dequant(0, ONE, MZERO), 0);
+  expect("dequant -0 and -0", ion_fp_dequant(0, 0xBF800000u, MZERO), MZERO);
+  expect("dequant subnormals", ion_fp_dequant(3, 0x00000001u, 0x80000001u), 0x00000002u);
+  expect("dequant inf scale, code 0", ion_fp_dequant(0, INF, 0), NAN32);
+  expect("dequant inf scale", ion_fp_dequant(2, INF, ONE), INF);
+  expect("dequant inf scale, -inf bias", ion_fp_dequant(2, INF, NINF), NAN32);
+  expect("dequant -inf bias", ion_fp_dequant(5, ONE, NINF), NINF);
+  expect("dequant snan scale", ion_fp_dequant(1, 0x7FA00000u, 0), NAN32);
+  expect("dequant nan bias", ion_fp_dequant(0, ONE, 0xFFC00001u), NAN32);
+  expect("dequant product overflow", ion_fp_dequant(255, MAXF, 0), INF);
+  expect("dequant sum overflow", ion_fp_dequant(3, 0x7E800000u, 0x7F000000u), INF);
+  expect("dequant overflow then -max", ion_fp_dequant(255, MAXF, 0xFF7FFFFFu), INF);
+  expect("canon nan", ion_fp_canon(0xFF800001u), NAN32);
+  expect("canon -0", ion_fp_canon(MZERO), MZERO);
+  expect("canon inf", ion_fp_canon(NINF), NINF);
+
+  /* Check the split product p_hi, p_lo */
+  printf("checking mul_split\n");
+  ion_fp_mul_split(ULP23, 0x3F81, &s, &c);
+  expect_pair("split exact w*x of the folded-weight case", s, c, 0x34010000u, 0);
+  ion_fp_mul_split(0x3F800001u, 0x3F81, &s, &c);
+  expect_pair("split positive p_lo", s, c, 0x3F810001u, 0x30800000u);
+  ion_fp_mul_split(0x3F800003u, 0x3FFF, &s, &c);
+  expect_pair("split negative p_lo", s, c, 0x3FFF0006u, 0xB1400000u);
+  ion_fp_mul_split(0x7F000001u, 0x3F81, &s, &c);
+  expect_pair("split large p_lo", s, c, 0x7F010001u, 0x70000000u);
+  ion_fp_mul_split(0x05000001u, 0x3F81, &s, &c);
+  expect_pair("split exact remainder at 2^-117", s, c, 0x05010001u, 0x00000004u);
+  ion_fp_mul_split(0x03800001u, 0x3F81, &s, &c);
+  expect_pair("split remainder 2^-150 ties to +0", s, c, 0x03810001u, 0);
+  ion_fp_mul_split(0x83800001u, 0x3F81, &s, &c);
+  expect_pair("split remainder -2^-150 ties to -0", s, c, 0x83810001u, MZERO);
+  ion_fp_mul_split(0x014BDBA8u, 0x3FC5, &s, &c);
+  expect_pair("split remainder 2.25 * 2^-150 rounds", s, c, 0x019CE008u, 0x00000001u);
+  ion_fp_mul_split(0x00000003u, 0x3F00, &s, &c);
+  expect_pair("split subnormal p_hi", s, c, 0x00000002u, MZERO);
+  ion_fp_mul_split(0x80000001u, 0x3E80, &s, &c);
+  expect_pair("split underflow to -0", s, c, MZERO, MZERO);
+  ion_fp_mul_split(MZERO, 0x3F80, &s, &c);
+  expect_pair("split exact -0", s, c, MZERO, 0);
+  ion_fp_mul_split(MAXF, 0x4000, &s, &c);
+  expect_pair("split overflow", s, c, INF, 0);
+  ion_fp_mul_split(NAN32, 0x3F80, &s, &c);
+  expect_pair("split nan", s, c, NAN32, 0);
+  ion_fp_mul_split(INF, 0x0000, &s, &c);
+  expect_pair("split inf*0", s, c, NAN32, 0);
+  ion_fp_mul_split(INF, 0xBF80, &s, &c);
+  expect_pair("split -inf", s, c, NINF, 0);
+  ion_fp_mul_split(ONE, 0x7FC1, &s, &c);
+  expect_pair("split nan weight", s, c, NAN32, 0);
+
+  /* Check the Kahan step with p_lo */
+  printf("checking kahan_lo\n");
+  ion_fp_kahan_lo(ONE, 0, ULP24, 0x30800000u, &s, &c);
+  expect_pair("kahan_lo adds p_lo", s, c, ONE, 0x33820000u);
+  ion_fp_kahan_lo(ONE, 0x33800000u, ULP24, 0xB0800000u, &s, &c);
+  expect_pair("kahan_lo recovered bit", s, c, 0x3F800001u, 0xB0800000u);
+  ion_fp_kahan_lo(NAN32, 0, ONE, ULP24, &s, &c);
+  expect_pair("kahan_lo nan sum", s, c, NAN32, 0);
+  ion_fp_kahan_lo(INF, ULP24, ONE, ULP24, &s, &c);
+  expect_pair("kahan_lo infinite sum ignores p_lo", s, c, INF, ULP24);
+  ion_fp_kahan_lo(ONE, ULP24, NINF, 0, &s, &c);
+  expect_pair("kahan_lo lone infinity", s, c, NINF, 0);
+  ion_fp_kahan_lo(INF, 0, NINF, 0, &s, &c);
+  expect_pair("kahan_lo opposite infinities", s, c, NAN32, 0);
+  ion_fp_kahan_lo(MAXF, 0, MAXF, 0x73000000u, &s, &c);
+  expect_pair("kahan_lo overflow ignores p_lo", s, c, INF, 0);
+
+  /* Check the sign of zero through the fifth addition */
+  printf("checking signs of zero\n");
+  ion_fp_kahan(MZERO, MZERO, MZERO, &s, &c);
+  expect_pair("kahan keeps a -0 compensation", s, c, MZERO, MZERO);
+  ion_fp_kahan_lo(MZERO, MZERO, MZERO, 0, &s, &c);
+  expect_pair("kahan_lo adding +0 clears a -0 compensation", s, c, MZERO, 0);
+  ion_fp_kahan_lo(MZERO, MZERO, MZERO, MZERO, &s, &c);
+  expect_pair("kahan_lo adding -0 keeps a -0 compensation", s, c, MZERO, MZERO);
+  ion_fp_kahan_lo(ONE, 0, 0xBF800000u, MZERO, &s, &c);
+  expect_pair("kahan_lo cancelling rows", s, c, 0, 0);
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
