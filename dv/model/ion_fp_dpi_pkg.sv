@@ -14,6 +14,25 @@ package ion_fp_dpi_pkg;
                                             input int unsigned p, output int unsigned s_out,
                                             output int unsigned c_out);
 
+  // Kahan update of a partial by a Q8 weighted product (p_hi, p_lo)
+  import "DPI-C" function void ion_fp_kahan_lo(input int unsigned s, input int unsigned c,
+                                               input int unsigned p_hi, input int unsigned p_lo,
+                                               output int unsigned s_out,
+                                               output int unsigned c_out);
+
+  // Q8 dequantization add(mul(scale, float(q)), bias)
+  import "DPI-C" function int unsigned ion_fp_dequant(input int unsigned q,
+                                                      input int unsigned scale,
+                                                      input int unsigned bias);
+
+  // Product mul(x, wide(w)) and its rounded remainder
+  import "DPI-C" function void ion_fp_mul_split(input int unsigned x, input int unsigned w16,
+                                                output int unsigned p_hi,
+                                                output int unsigned p_lo);
+
+  // Canonical NaN
+  import "DPI-C" function int unsigned ion_fp_canon(input int unsigned x);
+
   // Max step and max node
   import "DPI-C" function int unsigned ion_fp_max(input int unsigned a, input int unsigned b);
 

@@ -11,6 +11,10 @@ package ion_ref_pkg;
   localparam int unsigned MaxBag = 4096;
   localparam int unsigned BeatBytes = 32;
 
+  // Table formats
+  localparam int unsigned TblBf16 = 0;
+  localparam int unsigned TblQ8 = 1;
+
   // Completion status bits
   localparam int unsigned StIndexRange = 0;
   localparam int unsigned StBagTooLong = 1;
@@ -192,9 +196,28 @@ package ion_ref_pkg;
     int unsigned stride;
     int unsigned dim;
 
+    // 0 bf16, 1 Q8
+    int unsigned fmt;
+
+    // Beats of one row read
+    function int unsigned read_beats();
+      return (fmt == TblQ8) ? dim / 32 + 1 : dim / 16;
+    endfunction
+
+    // Bytes of one row that a read covers
+    function int unsigned read_bytes();
+      return read_beats() * BeatBytes;
+    endfunction
+
+    // Smallest stride the format allows
+    function int unsigned min_stride();
+      return (fmt == TblQ8) ? dim + 8 : 2 * dim;
+    endfunction
+
     function string describe();
-      return $sformatf("table %0d gen %0d valid %0d base 0x%012h rows %0d stride %0d dim %0d",
-                       table_id, gen, valid, base, rows, stride, dim);
+      return $sformatf(
+          "table %0d gen %0d valid %0d base 0x%012h rows %0d stride %0d dim %0d fmt %s", table_id,
+          gen, valid, base, rows, stride, dim, (fmt == TblQ8) ? "q8" : "bf16");
     endfunction
   endclass
 
@@ -367,20 +390,15 @@ package ion_ref_pkg;
 
   class ion_ref_model;
 
-    // Pool one bag into binary32 results
+    // Pool one bag of bf16 rows into binary32 results
     function void pool_bag(input int mode, input int dim, input logic [15:0] rows[$][$],
                            input logic [15:0] weights[$], output logic [31:0] result[$]);
       int unsigned s[8][];
       int unsigned c[8][];
       bit present[8];
-      int unsigned ns[4][];
-      int unsigned nc[4][];
-      bit npresent[4];
-      int width;
 
-      result.delete();
       if (rows.size() == 0) begin
-        for (int e = 0; e < dim; e++) result.push_back(32'h0);
+        empty_result(dim, result);
         return;
       end
       for (int k = 0; k < 8; k++) begin
@@ -414,7 +432,99 @@ package ion_ref_pkg;
         present[part] = 1;
       end
 
-      // Merge through the fixed tree
+      merge_tree(mode, dim, s, c, present, result);
+    endfunction
+
+    // Pool one bag of dequantized Q8 rows (binary32 x values) into binary32 results
+    function void pool_bag_q8(input int mode, input int dim, input logic [31:0] rows[$][$],
+                              input logic [15:0] weights[$], output logic [31:0] result[$]);
+      int unsigned s[8][];
+      int unsigned c[8][];
+      bit present[8];
+
+      if (rows.size() == 0) begin
+        empty_result(dim, result);
+        return;
+      end
+      for (int k = 0; k < 8; k++) begin
+        s[k] = new[dim];
+        c[k] = new[dim];
+        present[k] = 0;
+      end
+
+      // Accumulate rows into partial i mod 8
+      for (int i = 0; i < rows.size(); i++) begin
+        int part;
+        part = i % 8;
+        for (int e = 0; e < dim; e++) begin
+          int unsigned p_hi;
+          int unsigned p_lo;
+          int unsigned s_next;
+          int unsigned c_next;
+
+          // Only weighted rows carry a low part and take the fifth addition
+          if (mode == 1) begin
+            ion_fp_mul_split(rows[i][e], weights[i], p_hi, p_lo);
+          end else begin
+            p_hi = ion_fp_canon(rows[i][e]);
+            p_lo = 0;
+          end
+          if (!present[part]) begin
+            s[part][e] = p_hi;
+            c[part][e] = p_lo;
+          end else if (mode == 2) begin
+            s[part][e] = ion_fp_max(s[part][e], p_hi);
+          end else if (mode == 1) begin
+            ion_fp_kahan_lo(s[part][e], c[part][e], p_hi, p_lo, s_next, c_next);
+            s[part][e] = s_next;
+            c[part][e] = c_next;
+          end else begin
+            ion_fp_kahan(s[part][e], c[part][e], p_hi, s_next, c_next);
+            s[part][e] = s_next;
+            c[part][e] = c_next;
+          end
+        end
+        present[part] = 1;
+      end
+
+      merge_tree(mode, dim, s, c, present, result);
+    endfunction
+
+    // Dequantize the codes of one Q8 row
+    function void dequant_row(input logic [7:0] codes[$], input logic [31:0] scale,
+                              input logic [31:0] bias, output logic [31:0] x[$]);
+      x.delete();
+      foreach (codes[e]) x.push_back(ion_fp_dequant(32'(codes[e]), scale, bias));
+    endfunction
+
+    // Read the codes, scale and bias of a Q8 row, one memory access per beat
+    function void read_q8_row(input ion_mem mem, input addr_t row_addr, input int unsigned dim,
+                              output logic [7:0] codes[$], output logic [31:0] scale,
+                              output logic [31:0] bias);
+      beat_t beats[$];
+      codes.delete();
+      for (int k = 0; k <= dim / 32; k++) beats.push_back(mem.read_beat(row_addr + k * BeatBytes));
+      for (int e = 0; e < dim; e++) codes.push_back(beats[e/32][(e%32)*8+:8]);
+      scale = beats[dim/32][(dim%32)*8+:32];
+      bias = beats[dim/32][(dim%32)*8+32+:32];
+    endfunction
+
+    // An empty bag is +0 in every element
+    function void empty_result(input int dim, output logic [31:0] result[$]);
+      result.delete();
+      for (int e = 0; e < dim; e++) result.push_back(32'h0);
+    endfunction
+
+    // Merge the eight partials through the fixed tree and add the root's pair
+    function void merge_tree(input int mode, input int dim, input int unsigned s[8][],
+                             input int unsigned c[8][], input bit present[8],
+                             output logic [31:0] result[$]);
+      int unsigned ns[4][];
+      int unsigned nc[4][];
+      bit npresent[4];
+      int width;
+
+      result.delete();
       width = 8;
       while (width > 1) begin
         for (int n = 0; n < width / 2; n++) begin
@@ -539,6 +649,7 @@ package ion_ref_pkg;
         bit discard;
         int unsigned first_err;
         logic [15:0] rows[$][$];
+        logic [31:0] q8_rows[$][$];
         logic [15:0] weights[$];
         logic [31:0] result[$];
         addr_t row_addrs[$];
@@ -613,8 +724,7 @@ package ion_ref_pkg;
             for (int unsigned i = 0; i < n; i++) begin
               logic [15:0] row_data[$];
               if (row_addrs[i] == '1) continue;
-              for (int k = 0; k < active.dim / 16; k++) begin
-                beat_t beat;
+              for (int k = 0; k < active.read_beats(); k++) begin
                 addr_t a;
                 a = row_addrs[i] + addr_t'(k * BeatBytes);
                 if (errs.lookup(KindRow, a) != 0) begin
@@ -625,10 +735,25 @@ package ion_ref_pkg;
                     first_err = i;
                   end
                 end
-                beat = mem.read_beat(a);
-                for (int e = 0; e < 16; e++) row_data.push_back(beat[e*16+:16]);
               end
-              rows.push_back(row_data);
+
+              // Gather bf16 elements, or dequantize Q8 codes
+              if (active.fmt == TblQ8) begin
+                logic [7:0] codes[$];
+                logic [31:0] scale;
+                logic [31:0] bias;
+                logic [31:0] x_values[$];
+                read_q8_row(mem, row_addrs[i], active.dim, codes, scale, bias);
+                dequant_row(codes, scale, bias, x_values);
+                q8_rows.push_back(x_values);
+              end else begin
+                for (int k = 0; k < active.dim / 16; k++) begin
+                  beat_t beat;
+                  beat = mem.read_beat(row_addrs[i] + addr_t'(k * BeatBytes));
+                  for (int e = 0; e < 16; e++) row_data.push_back(beat[e*16+:16]);
+                end
+                rows.push_back(row_data);
+              end
             end
           end
         end
@@ -659,7 +784,8 @@ package ion_ref_pkg;
           for (int e = 0; e < active.dim; e++) x.data[b][e] = format(d.fmt, CanonNan);
           if (x.first_bad_bag == 32'hFFFF_FFFF) x.first_bad_bag = b;
         end else begin
-          pool_bag(d.mode, active.dim, rows, weights, result);
+          if (active.fmt == TblQ8) pool_bag_q8(d.mode, active.dim, q8_rows, weights, result);
+          else pool_bag(d.mode, active.dim, rows, weights, result);
           for (int e = 0; e < active.dim; e++) x.data[b][e] = format(d.fmt, result[e]);
         end
 

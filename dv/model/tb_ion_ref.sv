@@ -38,11 +38,44 @@ module tb_ion_ref;
     return result[0];
   endfunction
 
+  // Pool a bag of Q8 rows whose codes are all the same, one (code, scale, bias) per row
+  function automatic logic [31:0] pool_flat_q8(int mode, logic [7:0] codes[$],
+                                               logic [31:0] scales[$], logic [31:0] biases[$],
+                                               logic [15:0] weights[$]);
+    logic [31:0] rows[$][$];
+    logic [31:0] result[$];
+    foreach (codes[i]) begin
+      logic [7:0] row_codes[$];
+      logic [31:0] x[$];
+      for (int e = 0; e < 16; e++) row_codes.push_back(codes[i]);
+      model.dequant_row(row_codes, scales[i], biases[i], x);
+      rows.push_back(x);
+    end
+    model.pool_bag_q8(mode, 16, rows, weights, result);
+    for (int e = 1; e < 16; e++) begin
+      if (result[e] !== result[0]) begin
+        failed++;
+        $error("element %0d differs from element 0", e);
+      end
+    end
+    return result[0];
+  endfunction
+
+  // Write one Q8 row: codes, then scale and bias after the last code
+  function automatic void write_q8_row(ion_mem mem, addr_t row_addr, int unsigned dim,
+                                       logic [7:0] codes[$], logic [31:0] scale,
+                                       logic [31:0] bias);
+    for (int e = 0; e < dim; e++) mem.write8(row_addr + e, codes[e]);
+    mem.write32(row_addr + dim, scale);
+    mem.write32(row_addr + dim + 4, bias);
+  endfunction
+
   // Build a small job in memory and evaluate it
   function automatic ion_job_expect run_job(ion_mem mem, ion_err_map errs, ion_version v,
                                             int mode, logic [31:0] offsets[$],
                                             logic [31:0] indices[$], int unsigned num_indices,
-                                            addr_t weight_addr = 48'h3000);
+                                            addr_t weight_addr = 48'h3000,
+                                            logic [15:0] weight = 16'h3F80);
     ion_job_desc d;
     d = new();
     d.table_id = v.table_id;
@@ -59,7 +92,7 @@ module tb_ion_ref;
     foreach (offsets[i]) mem.write32(d.offsets_addr + 4 * i, offsets[i]);
     foreach (indices[i]) begin
       mem.write32(d.index_addr + 4 * i, indices[i]);
-      mem.write16(d.weight_addr + 2 * i, 16'h3F80);
+      mem.write16(d.weight_addr + 2 * i, weight);
     end
     d.store(mem, 48'h400, 32'h0);
     return model.eval_job(mem, errs, 2, 5, 48'h400, 48'h800, v);
@@ -75,6 +108,10 @@ module tb_ion_ref;
     logic [31:0] long_indices[$];
     logic [31:0] unused_indices[$];
     ion_ring_ref ring;
+    ion_version q;
+    logic [7:0] codes[$];
+    logic [31:0] q8_empty[$][$];
+    logic [31:0] q8_result[$];
 
     model = new();
 
@@ -103,6 +140,61 @@ module tb_ion_ref;
     expect_word("bf16 tie to even", model.format(1, 32'h3F80_8000), 32'h3F80);
     expect_word("bf16 nan", model.format(1, 32'hFFC0_0001), 32'h7FC0);
     expect_word("fp32 as is", model.format(0, 32'h3F80_8000), 32'h3F80_8000);
+
+    // Check Q8 bag arithmetic on hand-computed cases
+    $display("checking pool_bag_q8");
+    expect_word("q8 folded-weight case gives the exact w*x",
+                pool_flat_q8(1, '{8'd1}, '{32'h3F80_0001}, '{32'hBF80_0000}, '{16'h3F81}),
+                32'h3401_0000);
+    expect_word("q8 p_lo reaches the result",
+                pool_flat_q8(1, '{8'd1, 8'd1}, '{32'h3F80_0001, 32'hBF81_0001}, '{32'h0, 32'h0},
+                             '{16'h3F81, 16'h3F80}), 32'h3080_0000);
+    expect_word("q8 fifth addition in a later row",
+                pool_flat_q8(1, '{8'd1, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd1},
+                             '{32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
+                               32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000,
+                               32'h3F80_0001}, '{9{32'h0}}, '{9{16'h3F81}}), 32'h4001_0001);
+    expect_word("q8 sum mode takes x as it is",
+                pool_flat_q8(0, '{8'd1, 8'd1}, '{32'h3F80_0001, 32'hBF81_0001}, '{32'h0, 32'h0},
+                             '{16'h0, 16'h0}), 32'hBC00_0000);
+    expect_word("q8 dequantized values cancel",
+                pool_flat_q8(0, '{8'd200, 8'd200}, '{32'h3D4C_CCCD, 32'hBD4C_CCCD},
+                             '{32'hC120_0000, 32'h4120_0000}, '{16'h0, 16'h0}), 32'h0);
+    expect_word("q8 -0 rows in weighted mode give -0",
+                pool_flat_q8(1, '{16{8'd1}}, '{16{32'h8000_0001}}, '{16{32'h8000_0000}},
+                             '{16{16'h3E80}}), 32'h8000_0000);
+    expect_word("q8 the same rows in sum mode",
+                pool_flat_q8(0, '{16{8'd1}}, '{16{32'h8000_0001}}, '{16{32'h8000_0000}},
+                             '{16{16'h3E80}}), 32'h8000_0010);
+    expect_word("q8 exact -0 products give +0",
+                pool_flat_q8(1, '{8{8'd0}}, '{8{32'hBF80_0000}}, '{8{32'h8000_0000}},
+                             '{8{16'h3F80}}), 32'h0);
+    expect_word("q8 -0 rows in sum mode give +0",
+                pool_flat_q8(0, '{9{8'd0}}, '{9{32'hBF80_0000}}, '{9{32'h8000_0000}},
+                             '{9{16'h0}}), 32'h0);
+    expect_word("q8 max keeps -0",
+                pool_flat_q8(2, '{8'd0}, '{32'hBF80_0000}, '{32'h8000_0000}, '{16'h0}),
+                32'h8000_0000);
+    expect_word("q8 inf scale times code 0",
+                pool_flat_q8(0, '{8'd0, 8'd1}, '{32'h7F80_0000, 32'h3F80_0000}, '{32'h0, 32'h0},
+                             '{16'h0, 16'h0}), CanonNan);
+    expect_word("q8 -inf bias is a lone infinity",
+                pool_flat_q8(1, '{8'd3, 8'd1}, '{32'h3F80_0000, 32'h3F80_0000},
+                             '{32'hFF80_0000, 32'h0}, '{16'h3F81, 16'h3F81}), 32'hFF80_0000);
+    expect_word("q8 x overflow",
+                pool_flat_q8(0, '{8'd3, 8'd1}, '{32'h7E80_0000, 32'h3F80_0000},
+                             '{32'h7F00_0000, 32'h0}, '{16'h0, 16'h0}), 32'h7F80_0000);
+    expect_word("q8 w*x overflow",
+                pool_flat_q8(1, '{8'd1, 8'd1}, '{32'h7F7F_FFFF, 32'h3F80_0000}, '{32'h0, 32'h0},
+                             '{16'h4000, 16'h3F80}), 32'h7F80_0000);
+    expect_word("q8 nan bias", pool_flat_q8(2, '{8'd1, 8'd1}, '{32'h3F80_0000, 32'h3F80_0000},
+                                            '{32'h0, 32'hFFC0_0001}, '{16'h0, 16'h0}), CanonNan);
+    expect_word("q8 max", pool_flat_q8(2, '{8'd4, 8'd3}, '{32'h3F80_0000, 32'h4000_0000},
+                                       '{32'hC000_0000, 32'hC000_0000}, '{16'h0, 16'h0}),
+                32'h4080_0000);
+    q8_empty.delete();
+    model.pool_bag_q8(1, 16, q8_empty, none, q8_result);
+    expect_word("q8 empty bag", q8_result[15], 32'h0);
 
     // Check job rules on small jobs
     $display("checking eval_job");
@@ -256,6 +348,70 @@ module tb_ion_ref;
     expect_word("fetch resumes after the drain", 32'(ring.cons), 6);
     ring.write_ctrl(4'h9);
     expect_word("abort of an idle ring", {30'(ring.drain_cause), ring.status()}, 32'h7);
+
+    // Check Q8 tables in memory, D = 80 (scale beside codes) and D = 64 (scale beat alone)
+    $display("checking eval_job on Q8 tables");
+    q = new();
+    q.table_id = 4;
+    q.gen = 1;
+    q.valid = 1;
+    q.fmt = TblQ8;
+    q.base = 48'h30_0000;
+    q.rows = 6;
+    q.stride = 96;
+    q.dim = 80;
+    expect_word("q8 D = 80 reads 3 beats", q.read_beats(), 3);
+    expect_word("q8 D = 80 least stride", q.min_stride(), 88);
+    for (int r = 0; r < 6; r++) begin
+      codes.delete();
+      for (int e = 0; e < 80; e++) codes.push_back(8'(e + r));
+      write_q8_row(mem, q.base + r * 96, 80, codes, 32'h3F00_0000, $shortrealtobits(-r));
+    end
+    x = run_job(mem, errs, q, 0, '{32'd0, 32'd2, 32'd3}, '{0, 1, 5}, 3);
+    expect_word("q8 job status", x.status, 0);
+    expect_word("q8 bag 0 element 0", x.data[0][0], 32'hBF00_0000);
+    expect_word("q8 bag 0 element 70", x.data[0][70], 32'h428B_0000);
+    expect_word("q8 bag 0 element 79", x.data[0][79], 32'h429D_0000);
+    expect_word("q8 bag 1 element 1", x.data[1][1], 32'hC000_0000);
+    expect_word("q8 bag 0 reads row 1", x.bag_row_addr[0][1], q.base + 96);
+    x = run_job(mem, errs, q, 2, '{32'd0, 32'd3}, '{0, 5, 2}, 3);
+    expect_word("q8 max job", x.data[0][79], 32'h421E_0000);
+    expect_word("q8 max job element 0", x.data[0][0], 32'h0);
+
+    // Poison on an error in a row's scale beat
+    errs.add(KindRow, q.base + 96 + 64, q.base + 96 + 96, 2'b10);
+    x = run_job(mem, errs, q, 0, '{32'd0, 32'd1, 32'd2}, '{0, 1}, 2);
+    expect_word("q8 scale beat error", x.status, 32'h8);
+    expect_word("q8 scale beat error poisons", x.data[1][0], CanonNan);
+    expect_word("q8 scale beat error first_bad_bag", x.first_bad_bag, 1);
+    errs.clear();
+
+    q.dim = 64;
+    q.stride = 128;
+    q.base = 48'h40_0000;
+    expect_word("q8 D = 64 reads 3 beats", q.read_beats(), 3);
+    for (int r = 0; r < 3; r++) begin
+      codes.delete();
+      for (int e = 0; e < 64; e++) codes.push_back(8'd1);
+      write_q8_row(mem, q.base + r * 128, 64, codes, 32'h3F80_0001, 32'hBF80_0000);
+    end
+    x = run_job(mem, errs, q, 1, '{32'd0, 32'd1}, '{2}, 1, 48'h3000, 16'h3F81);
+    expect_word("q8 folded-weight case from memory", x.data[0][63], 32'h3401_0000);
+    expect_word("q8 folded-weight case element 0", x.data[0][0], 32'h3401_0000);
+
+    // An error past the row's three beats is not read
+    errs.add(KindRow, q.base + 128 + 96, q.base + 256, 2'b10);
+    x = run_job(mem, errs, q, 1, '{32'd0, 32'd1}, '{1}, 1, 48'h3000, 16'h3F81);
+    expect_word("q8 error past the row read", x.status, 0);
+    errs.clear();
+    errs.add(KindRow, q.base + 128 + 64, q.base + 128 + 96, 2'b11);
+    x = run_job(mem, errs, q, 1, '{32'd0, 32'd1}, '{1}, 1, 48'h3000, 16'h3F81);
+    expect_word("q8 error in the scale beat alone", x.status, 32'h8);
+    errs.clear();
+
+    // Build S callers leave the format at bf16
+    expect_word("new version is bf16", v.fmt, TblBf16);
+    expect_word("bf16 D = 64 reads 4 beats", v.read_beats(), 4);
 
     v.valid = 0;
     x = run_job(mem, errs, v, 0, '{32'd0, 32'd1}, '{0}, 1);
