@@ -15,6 +15,10 @@ MODE_MAX = 2
 FMT_F32 = 0
 FMT_BF16 = 1
 
+# Table formats
+TABLE_BF16 = 0
+TABLE_Q8 = 1
+
 PARTIALS = 8
 MAX_BAG_ROWS = 4096
 
@@ -110,7 +114,40 @@ def products(mode, rows, weights):
     return canon(x)
 
 
-def kahan_step(s, c, p, overflow=None):
+def dequant(codes, scale, bias):
+    """x = add(mul(scale, float(q)), bias) for codes (n, D) and per-row scale and bias bits."""
+    q = np.asarray(codes, dtype=np.uint8).astype(F32)
+    s = from_bits(np.asarray(scale, dtype=np.uint32)).reshape(-1, 1)
+    b = from_bits(np.asarray(bias, dtype=np.uint32)).reshape(-1, 1)
+    return add(mul(s, q), b)
+
+
+def split_products(x, weights):
+    """Return p_hi, p_lo and the exact w*x in float64 for Q8 rows in weighted-sum mode."""
+    w = wide(weights).reshape(-1, 1)
+    p_hi = mul(x, w)
+
+    # A binary32 times a bf16 has at most 32 significant bits, so the float64
+    # product and difference are exact and only the cast to binary32 rounds
+    with np.errstate(all="ignore"):
+        exact = x.astype(np.float64) * w.astype(np.float64)
+        p_lo = (exact - p_hi.astype(np.float64)).astype(F32)
+    p_lo = np.where(np.isfinite(p_hi), p_lo, ZERO)
+    return p_hi, _f32(p_lo), exact
+
+
+class Q8Rows:
+    """Rows of a Q8 table: codes (n, D), binary32 scale and bias bits per row."""
+
+    def __init__(self, codes, scale, bias):
+        self.codes = np.asarray(codes, dtype=np.uint8)
+        self.scale = np.asarray(scale, dtype=np.uint32)
+        self.bias = np.asarray(bias, dtype=np.uint32)
+        self.shape = self.codes.shape
+        self.x = dequant(self.codes, self.scale, self.bias)
+
+
+def kahan_step(s, c, p, overflow=None, p_lo=None):
     to_nan = np.isnan(s) | np.isnan(p) | opposite_infinities(s, p)
     keep = ~to_nan & np.isinf(s)
     take_p = ~to_nan & ~np.isinf(s) & np.isinf(p)
@@ -121,6 +158,10 @@ def kahan_step(s, c, p, overflow=None):
     t_inf = np.isinf(t)
     z = sub(t, s)
     c_fin = sub(y, z)
+
+    # Q8 weighted rows take a fifth addition, of p_lo
+    if p_lo is not None:
+        c_fin = add(c_fin, p_lo)
     finite = ~(to_nan | keep | take_p)
     if overflow is not None:
         overflow |= finite & t_inf
@@ -178,7 +219,7 @@ def final_add(s, c, overflow=None):
     return r
 
 
-def run_partials(mode, prod):
+def run_partials(mode, prod, prod_lo=None):
     """Return a list of PARTIALS entries, each None or (s, c) arrays."""
     n, dim = prod.shape
     present = min(n, PARTIALS)
@@ -186,7 +227,7 @@ def run_partials(mode, prod):
 
     # Initialize from rows 0 to 7
     s = prod[:present].copy()
-    c = np.zeros_like(s)
+    c = np.zeros_like(s) if prod_lo is None else prod_lo[:present].copy()
 
     # Update group by group; row i goes to partial i mod 8
     for start in range(PARTIALS, n, PARTIALS):
@@ -196,7 +237,8 @@ def run_partials(mode, prod):
             s[:k] = max_step(s[:k], block)
         else:
             grown = np.zeros((k, dim), dtype=bool)
-            s[:k], c[:k] = kahan_step(s[:k], c[:k], block, grown)
+            low = None if prod_lo is None else prod_lo[start:start + PARTIALS]
+            s[:k], c[:k] = kahan_step(s[:k], c[:k], block, grown, low)
             overflow |= grown.any(axis=0)
 
     partials = [None] * PARTIALS
@@ -224,7 +266,9 @@ def merge_tree(mode, partials, overflow):
 
 
 def pool_bag(mode, rows, weights, trace=None):
-    """Pool one bag; rows is (n, D) bf16 bits, weights (n,) bf16 bits."""
+    """Pool one bag; rows is (n, D) bf16 bits or Q8Rows, weights (n,) bf16 bits."""
+    if isinstance(rows, Q8Rows):
+        return pool_bag_q8(mode, rows, weights, trace)
     rows = np.asarray(rows, dtype=np.uint16)
     n, dim = rows.shape
     if n == 0:
@@ -240,6 +284,35 @@ def pool_bag(mode, rows, weights, trace=None):
         result = final_add(root[0], root[1], overflow)
     if trace is not None:
         trace["products"] = prod
+        trace["overflow"] = overflow
+    return _f32(np.asarray(result, dtype=F32))
+
+
+def pool_bag_q8(mode, rows, weights, trace=None):
+    """Pool one bag of Q8 rows with the Q8 product rules."""
+    n, dim = rows.shape
+    if n == 0:
+        if trace is not None:
+            trace["overflow"] = np.zeros(dim, dtype=bool)
+        return np.zeros(dim, dtype=F32)
+    x = rows.x
+    if mode == MODE_WEIGHTED:
+        p_hi, p_lo, exact = split_products(x, weights)
+    else:
+        p_hi = canon(x)
+        p_lo = None
+        exact = p_hi.astype(np.float64)
+    partials, overflow = run_partials(mode, p_hi, p_lo)
+    root = merge_tree(mode, partials, overflow)
+    if mode == MODE_MAX:
+        result = root[0]
+    else:
+        result = final_add(root[0], root[1], overflow)
+    if trace is not None:
+        trace["x"] = x
+        trace["products"] = p_hi
+        trace["p_lo"] = p_lo
+        trace["exact"] = exact
         trace["overflow"] = overflow
     return _f32(np.asarray(result, dtype=F32))
 
@@ -306,7 +379,7 @@ class Dump:
             values = [int(f, 16) for f in fields]
         except ValueError:
             raise DumpError(f"{self.path}:{line_no}: bad hex word")
-        dtype = np.uint32 if width == 32 else np.uint16
+        dtype = {32: np.uint32, 16: np.uint16, 8: np.uint8}[width]
         if any(v >> width for v in values):
             raise DumpError(f"{self.path}:{line_no}: word wider than {width} bits")
         return np.array(values, dtype=dtype)
@@ -343,15 +416,41 @@ class Dump:
                     self.versions.clear()
                     self.rows.clear()
                 elif kind == "version":
-                    if len(fields) != 6:
+                    # A line without the format field is a bf16 table
+                    if len(fields) not in (6, 7):
                         raise DumpError(f"{self.path}:{line_no}: bad version line")
-                    table, gen, dim, rows, stride = (int(f) for f in fields[1:])
-                    self.versions[(table, gen)] = (dim, rows, stride)
+                    table, gen, dim, rows, stride = (int(f) for f in fields[1:6])
+                    fmt = int(fields[6]) if len(fields) == 7 else TABLE_BF16
+                    if fmt not in (TABLE_BF16, TABLE_Q8):
+                        raise DumpError(f"{self.path}:{line_no}: unknown table format {fmt}")
+                    self.versions[(table, gen)] = (dim, rows, stride, fmt)
+                elif kind == "qrow":
+                    table, gen, row = (int(f) for f in fields[1:4])
+                    version = self.versions.get((table, gen))
+                    if version is None:
+                        raise DumpError(f"{self.path}:{line_no}: qrow of unknown version {table}.{gen}")
+                    if version[3] != TABLE_Q8:
+                        raise DumpError(f"{self.path}:{line_no}: qrow line for bf16 version {table}.{gen}")
+                    if len(fields) < 6 or len(fields[4]) != 8 or len(fields[5]) != 8:
+                        raise DumpError(f"{self.path}:{line_no}: scale and bias must be 8 hex digits each")
+                    if any(len(f) != 2 for f in fields[6:]):
+                        raise DumpError(f"{self.path}:{line_no}: codes must be 2 hex digits each")
+                    scale, bias = (int(w) for w in self._words(fields[4:6], 32, line_no))
+                    codes = self._words(fields[6:], 8, line_no)
+                    if len(codes) != version[0]:
+                        raise DumpError(f"{self.path}:{line_no}: qrow has {len(codes)} codes, D is {version[0]}")
+                    known = self.rows.get((table, gen, row))
+                    if known is not None and (known[1:] != (scale, bias) or not np.array_equal(known[0], codes)):
+                        raise DumpError(f"{self.path}:{line_no}: row {row} of version {table}.{gen} "
+                                        f"changed without a reset line")
+                    self.rows[(table, gen, row)] = (codes, scale, bias)
                 elif kind == "row":
                     table, gen, row = (int(f) for f in fields[1:4])
                     version = self.versions.get((table, gen))
                     if version is None:
                         raise DumpError(f"{self.path}:{line_no}: row of unknown version {table}.{gen}")
+                    if version[3] != TABLE_BF16:
+                        raise DumpError(f"{self.path}:{line_no}: row line for Q8 version {table}.{gen}")
                     words = self._words(fields[4:], 16, line_no)
                     if len(words) != version[0]:
                         raise DumpError(f"{self.path}:{line_no}: row has {len(words)} elements, D is {version[0]}")
@@ -408,13 +507,17 @@ class Dump:
         if bag is not None:
             yield bag
 
+    def table_format(self, bag):
+        version = self.versions.get((bag.job.table, bag.job.gen))
+        return TABLE_BF16 if version is None else version[3]
+
     def bag_inputs(self, bag):
-        """Return (dim, rows array, weights array, poison reason) of a bag."""
+        """Return (dim, rows, weights array, poison reason) of a bag; rows is Q8Rows for a Q8 table."""
         job = bag.job
         version = self.versions.get((job.table, job.gen))
         if version is None:
             raise DumpError(f"{self.path}:{bag.line}: job's version {job.table}.{job.gen} was never dumped")
-        dim, num_rows, _ = version
+        dim, num_rows, _, fmt = version
         reason = None
         if max(bag.length, len(bag.entries)) > MAX_BAG_ROWS:
             reason = "bag too long"
@@ -424,6 +527,8 @@ class Dump:
             reason = "poisoned in the dump"
         if reason is not None:
             return dim, None, None, reason
+        if fmt == TABLE_Q8:
+            return (dim,) + self._q8_inputs(bag, dim) + (None,)
         rows = np.zeros((len(bag.entries), dim), dtype=np.uint16)
         weights = np.zeros(len(bag.entries), dtype=np.uint16)
         for i, (row, weight) in enumerate(bag.entries):
@@ -433,6 +538,22 @@ class Dump:
             rows[i] = data
             weights[i] = weight
         return dim, rows, weights, None
+
+
+    def _q8_inputs(self, bag, dim):
+        job = bag.job
+        n = len(bag.entries)
+        codes = np.zeros((n, dim), dtype=np.uint8)
+        scale = np.zeros(n, dtype=np.uint32)
+        bias = np.zeros(n, dtype=np.uint32)
+        weights = np.zeros(n, dtype=np.uint16)
+        for i, (row, weight) in enumerate(bag.entries):
+            data = self.rows.get((job.table, job.gen, row))
+            if data is None:
+                raise DumpError(f"{self.path}:{bag.line}: row {row} of version {job.table}.{job.gen} missing from the dump")
+            codes[i], scale[i], bias[i] = data
+            weights[i] = weight
+        return Q8Rows(codes, scale, bias), weights
 
 
 def expected_words(dump, bag):
@@ -451,6 +572,7 @@ def replay_file(path, totals, verbose):
     dump = Dump(path)
     passed = failed = skipped = 0
     from_dump = 0
+    q8_bags = 0
     print(f"replay: {path}")
     for bag in dump.bags():
         job = bag.job
@@ -467,6 +589,8 @@ def replay_file(path, totals, verbose):
             continue
         want, reason = expected_words(dump, bag)
         width = 32 if job.fmt == FMT_F32 else 16
+        if dump.table_format(bag) == TABLE_Q8:
+            q8_bags += 1
         if reason == "poisoned in the dump":
             from_dump += 1
         problems = []
@@ -497,7 +621,8 @@ def replay_file(path, totals, verbose):
         if (passed + failed) % 100 == 0:
             print(f"replay: {path}: {passed + failed} bags compared")
     print(f"replay: {path}: test {dump.test} seed {dump.seed}: {passed} bags agree, {failed} differ, "
-          f"{skipped} not written, {from_dump} poisoned by the dump's row-error flag")
+          f"{skipped} not written, {from_dump} poisoned by the dump's row-error flag, "
+          f"{q8_bags} of the compared bags from Q8 tables")
     if passed + failed == 0:
         print(f"FAIL {path}: no bag was compared")
         failed += 1

@@ -3,8 +3,10 @@
 import argparse
 import os
 import random
+import struct
 import subprocess
 import sys
+from fractions import Fraction
 
 import numpy as np
 import softfloatpy as sf
@@ -103,6 +105,98 @@ def ref_node(s1, c1, s2, c2):
     z = ref_sub(s, a)
     e = ref_sub(b, z)
     return s, ref_add(ref_add(c1, c2), e)
+
+
+def ref_kahan_lo(s, c, p_hi, p_lo):
+    if is_nan(s) or is_nan(p_hi) or opposite_inf(s, p_hi):
+        return CANON, 0
+    if is_inf(s):
+        return s, c
+    if is_inf(p_hi):
+        return p_hi, 0
+    y = ref_add(p_hi, c)
+    t = ref_add(s, y)
+    if is_inf(t):
+        return t, 0
+    z = ref_sub(t, s)
+    return t, ref_add(ref_sub(y, z), p_lo)
+
+
+def ref_dequant(q, scale, bias):
+    return ref_add(ref_mul(scale, u32(sf.ui32_to_f32(sf.UInt32.from_int(q)))), bias)
+
+
+def f64_bits(f):
+    return int.from_bytes(f.to_bytes(), "big")
+
+
+def exact32(u):
+    return Fraction(struct.unpack(">f", u.to_bytes(4, "big"))[0])
+
+
+def exact64(f):
+    return Fraction(struct.unpack(">d", f64_bits(f).to_bytes(8, "big"))[0])
+
+
+def ref_split(x, w16):
+    """p_hi and p_lo through SoftFloat's binary64, and whether each step was exact."""
+    w = w16 << 16
+    p_hi = ref_mul(x, w)
+    if is_nan(p_hi) or is_inf(p_hi):
+        return p_hi, 0, True
+    x64 = sf.f32_to_f64(sf32(x))
+    w64 = sf.f32_to_f64(sf32(w))
+    product = sf.f64_mul(x64, w64)
+    remainder = sf.f64_sub(product, sf.f32_to_f64(sf32(p_hi)))
+    p_lo = canon(u32(sf.f64_to_f32(remainder)))
+    exact = exact32(x) * exact32(w)
+    steps_exact = exact64(product) == exact and exact64(remainder) == exact - exact32(p_hi)
+    return p_hi, p_lo, steps_exact
+
+
+def ref_pool_q8(mode, xs, weights):
+    """xs: list of lists of binary32 words (dequantized); returns binary32 words."""
+    n = len(xs)
+    if n == 0:
+        return None
+    out = []
+    for e in range(len(xs[0])):
+        parts = [None] * 8
+        for i in range(n):
+            if mode == 1:
+                p_hi, p_lo, _ = ref_split(xs[i][e], weights[i])
+            else:
+                p_hi, p_lo = canon(xs[i][e]), 0
+            k = i % 8
+            if parts[k] is None:
+                parts[k] = (p_hi, p_lo)
+            elif mode == 2:
+                parts[k] = (ref_max(parts[k][0], p_hi), 0)
+            elif mode == 1:
+                parts[k] = ref_kahan_lo(parts[k][0], parts[k][1], p_hi, p_lo)
+            else:
+                parts[k] = ref_kahan(parts[k][0], parts[k][1], p_hi)
+        out.append(merge_scalar(mode, parts))
+    return out
+
+
+def merge_scalar(mode, parts):
+    level = parts
+    while len(level) > 1:
+        nxt = []
+        for left, right in zip(level[0::2], level[1::2]):
+            if left is None and right is None:
+                nxt.append(None)
+            elif left is None or right is None:
+                one = left if right is None else right
+                nxt.append(one if mode == 2 else ref_pass(*one))
+            elif mode == 2:
+                nxt.append((ref_max(left[0], right[0]), 0))
+            else:
+                nxt.append(ref_node(left[0], left[1], right[0], right[1]))
+        level = nxt
+    s, c = level[0]
+    return s if mode == 2 else ref_add(s, c)
 
 
 def ref_pass(s, c):
@@ -402,6 +496,175 @@ def check_directed(t):
     t.expect("infinities in one partial", got == [CANON, 0x7F800000], str([hex(g) for g in got]))
 
 
+# Q8 steps
+
+def q8_scale_bias(pat, wild=0.4):
+    """Scale and bias of a Q8 row: ordinary rows with a zero point, or any pattern."""
+    r = pat.rng.random()
+    if r >= wild:
+        exponent = pat.rng.randint(100, 140)
+        scale = (pat.rng.getrandbits(1) << 31) | (exponent << 23) | pat.rng.getrandbits(23)
+        zero_point = pat.rng.randint(0, 255)
+        bias = ref_mul(scale ^ 0x80000000, u32(sf.ui32_to_f32(sf.UInt32.from_int(zero_point))))
+        if pat.rng.random() < 0.5:
+            bias = pat.near(bias)
+        return scale, bias
+    return pat.value(), pat.value()
+
+
+def q8_code(pat):
+    r = pat.rng.random()
+    if r < 0.1:
+        return pat.rng.choice([0, 1, 127, 128, 255])
+    return pat.rng.getrandbits(8)
+
+
+def tiny_or_value(pat):
+    # Values whose products with a bf16 weight land near 2^-117 and below
+    if pat.rng.random() < 0.3:
+        exponent = pat.rng.randint(0, 20)
+        return (pat.rng.getrandbits(1) << 31) | (exponent << 23) | pat.rng.getrandbits(23)
+    return pat.value()
+
+
+def check_q8_steps(t, pat, count):
+    # Dequantization against SoftFloat
+    codes = [q8_code(pat) for _ in range(count)]
+    pairs = [q8_scale_bias(pat) for _ in range(count)]
+    got = rp.bits(rp.dequant(np.array(codes, dtype=np.uint8).reshape(-1, 1),
+                             u32_array([s for s, _ in pairs]), u32_array([b for _, b in pairs])))[:, 0]
+    want = [ref_dequant(q, s, b) for q, (s, b) in zip(codes, pairs)]
+    t.compare("dequantization", got, want, [(q, hex(s), hex(b)) for q, (s, b) in zip(codes, pairs)])
+
+    # Every code of a few rows, against SoftFloat
+    every = np.arange(256, dtype=np.uint8).reshape(1, -1)
+    for scale, bias in [(0x3F800001, 0xBF800000), (0x3C008081, 0xC3000000), (0x00000001, 0x80000000),
+                        (0x7F7FFFFF, 0x00000000), (0x7F800000, 0xFF800000)]:
+        got = rp.bits(rp.dequant(every, u32_array([scale]), u32_array([bias])))[0]
+        t.compare(f"dequantization of every code, scale {scale:#010x} bias {bias:#010x}", got,
+                  [ref_dequant(q, scale, bias) for q in range(256)], list(range(256)))
+
+    # Split products against SoftFloat's binary64 and the exact product
+    xs = [tiny_or_value(pat) for _ in range(count)]
+    ws = [pat.bf16() for _ in range(count)]
+    p_hi, p_lo, exact = rp.split_products(vec(xs).reshape(-1, 1), np.array(ws, dtype=np.uint16))
+    want = [ref_split(x, w) for x, w in zip(xs, ws)]
+    inputs = [(hex(x), hex(w)) for x, w in zip(xs, ws)]
+    t.compare("p_hi", rp.bits(p_hi)[:, 0], [w[0] for w in want], inputs)
+    t.compare("p_lo", rp.bits(p_lo)[:, 0], [w[1] for w in want], inputs)
+    t.expect("binary64 product and remainder are exact", all(w[2] for w in want))
+
+    # The remainder is exact from |p_hi| >= 2^-117 and within 2^-150 below
+    exact_ok = bound_ok = 0
+    inexact = 0
+    bad = []
+    for (x, w), (hi, lo, _) in zip(zip(xs, ws), want):
+        if is_nan(hi) or is_inf(hi):
+            continue
+        product = exact32(x) * exact32(w << 16)
+        error = abs(product - exact32(hi) - exact32(lo))
+        if exact32(hi) == 0 or abs(exact32(hi)) < Fraction(1, 2 ** 117):
+            if error <= Fraction(1, 2 ** 150):
+                bound_ok += 1
+            else:
+                bad.append((hex(x), hex(w), "error above 2^-150"))
+            inexact += error != 0
+        elif error == 0:
+            exact_ok += 1
+        else:
+            bad.append((hex(x), hex(w), "inexact remainder above 2^-117"))
+        if error == 0 and product == exact32(hi) and lo != 0:
+            bad.append((hex(x), hex(w), "exact product with p_lo other than +0"))
+    for case in bad[:5]:
+        print(f"FAIL remainder rule: {case}")
+    t.passed += exact_ok + bound_ok
+    t.failed += len(bad)
+    print(f"remainder rule: {exact_ok} exact above 2^-117, {bound_ok} within 2^-150 below "
+          f"({inexact} inexact), {len(bad)} violations")
+    t.expect("the remainder cases reach below 2^-117 and round there", inexact > 0 and bound_ok > 0)
+
+    # Kahan step with p_lo
+    s = [pat.value() for _ in range(count)]
+    c = [pat.small_of(x) if i % 3 else (0x80000000 if i % 2 else 0) for i, x in enumerate(s)]
+    hi = [pat.near(x) if i % 2 else pat.value() for i, x in enumerate(s)]
+    lo = [pat.small_of(x) if i % 5 else (0x80000000 if i % 2 else 0) for i, x in enumerate(hi)]
+    for a in (0x00000000, 0x80000000):
+        for b in (0x00000000, 0x80000000):
+            for d in (0x00000000, 0x80000000):
+                for g in (0x00000000, 0x80000000):
+                    s.append(a)
+                    c.append(b)
+                    hi.append(d)
+                    lo.append(g)
+    got_s, got_c = rp.kahan_step(vec(s), vec(c), vec(hi), None, vec(lo))
+    want = [ref_kahan_lo(a, b, d, g) for a, b, d, g in zip(s, c, hi, lo)]
+    inputs = [(hex(a), hex(b), hex(d), hex(g)) for a, b, d, g in zip(s, c, hi, lo)]
+    t.compare("Kahan step with p_lo, sum", rp.bits(got_s), [w[0] for w in want], inputs)
+    t.compare("Kahan step with p_lo, compensation", rp.bits(got_c), [w[1] for w in want], inputs)
+
+
+def random_q8_bag(pat, n, dim):
+    codes = [[q8_code(pat) for _ in range(dim)] for _ in range(n)]
+    wild = 0.3 if pat.rng.random() < 0.2 else 0.01
+    pairs = [q8_scale_bias(pat, wild) for _ in range(n)]
+    weights = [pat.bf16() if pat.rng.random() < 0.2 else
+               (pat.rng.getrandbits(1) << 15) | (pat.rng.randint(118, 132) << 7) | pat.rng.getrandbits(7)
+               for _ in range(n)]
+    return codes, [s for s, _ in pairs], [b for _, b in pairs], weights
+
+
+def check_q8_bags(t, pat, count):
+    sizes = list(range(0, 20)) + [23, 24, 25, 31, 33, 64, 100]
+    agree = total = nan = 0
+    for k in range(count):
+        n = sizes[k % len(sizes)]
+        mode = k % 3
+        codes, scale, bias, weights = random_q8_bag(pat, n, 16)
+        rows = rp.Q8Rows(np.array(codes, dtype=np.uint8).reshape(n, 16), scale, bias)
+        got = rp.bits(rp.pool_bag(mode, rows, np.array(weights, dtype=np.uint16)))
+        xs = [[ref_dequant(q, scale[i], bias[i]) for q in codes[i]] for i in range(n)]
+        want = ref_pool_q8(mode, xs, weights) or [0] * 16
+        bad = [e for e in range(16) if int(got[e]) != want[e]]
+        total += 16
+        nan += sum(is_nan(w) for w in want)
+        agree += 16 - len(bad)
+        t.passed += 16 - len(bad)
+        t.failed += len(bad)
+        for e in bad[:2]:
+            print(f"FAIL Q8 bag of {n} rows, mode {mode}, element {e}: replay {int(got[e]):#010x} "
+                  f"reference {want[e]:#010x}")
+    print(f"whole Q8 bags: {agree} of {total} elements agree over {count} bags, {nan} of them NaN")
+
+
+def q8_pool_one(mode, codes, scale, bias, weights):
+    rows = rp.Q8Rows(np.array(codes, dtype=np.uint8).reshape(len(codes), -1), scale, bias)
+    return [int(g) for g in rp.bits(rp.pool_bag(mode, rows, np.array(weights, dtype=np.uint16)))]
+
+
+def check_q8_directed(t):
+    # Dequantizing before the weight gives w*x = 2^-23 + 2^-30, which binary32 holds
+    got = q8_pool_one(1, [[1]], [0x3F800001], [0xBF800000], [0x3F81])
+    t.expect("folded-weight case gives the exact w*x", got == [0x34010000], str([hex(g) for g in got]))
+
+    # p_lo = 2^-30 survives the tree once the high parts cancel
+    got = q8_pool_one(1, [[1], [1]], [0x3F800001, 0xBF810001], [0, 0], [0x3F81, 0x3F80])
+    t.expect("p_lo reaches the result", got == [0x30800000], str([hex(g) for g in got]))
+
+    # The fifth addition turns a tie into a round-up in a later row
+    got = q8_pool_one(1, [[1]] + [[0]] * 7 + [[1]], [0x3F800000] * 8 + [0x3F800001], [0] * 9, [0x3F81] * 9)
+    t.expect("fifth addition in a later row", got == [0x40010001], str([hex(g) for g in got]))
+
+    # Products that underflow to -0 keep p_lo = -0, so eight of them give -0
+    got = q8_pool_one(1, [[1]] * 16, [0x80000001] * 16, [0x80000000] * 16, [0x3E80] * 16)
+    t.expect("weighted rows of -0 products give -0", got == [0x80000000], str([hex(g) for g in got]))
+    got = q8_pool_one(1, [[0]] * 8, [0xBF800000] * 8, [0x80000000] * 8, [0x3F80] * 8)
+    t.expect("exact -0 products give +0", got == [0], str([hex(g) for g in got]))
+
+    # Sum mode takes no fifth addition and no p_lo
+    got = q8_pool_one(0, [[1], [1]], [0x3F800001, 0xBF810001], [0, 0], [0, 0])
+    t.expect("sum mode takes x as it is", got == [0xBC000000], str([hex(g) for g in got]))
+
+
 # Dump reader and comparison
 
 def write_dump(path, jobs, corrupt=None, truncate=False):
@@ -523,6 +786,112 @@ def check_reader(t, pat, out_dir):
     code, text = run_replay([os.path.join(out_dir, "missing.dump")])
     t.expect("replay of a missing dump fails", code != 0, text[-400:])
 
+    check_q8_reader(t, pat, out_dir)
+
+
+def write_q8_dump(path, pat, change=None):
+    """A dump with a bf16 table (six-field version line) and a Q8 table, D = 16."""
+    bf_rows, _ = random_bag(pat, 6, 16, 0.0)
+    q_codes, _, _, _ = random_q8_bag(pat, 6, 16)
+
+    # Ordinary scales and zero points, so that every bias shows in the results
+    q_scale = [(pat.rng.randint(118, 130) << 23) | pat.rng.getrandbits(23) for _ in range(6)]
+    q_bias = [ref_mul(s ^ 0x80000000, u32(sf.ui32_to_f32(sf.UInt32.from_int(pat.rng.randint(1, 254)))))
+              for s in q_scale]
+    lines = ["test selftest seed 1", "version 3 1 16 6 32 0", "version 4 1 16 6 32 1"]
+    lines += [f"row 3 1 {r} " + " ".join(f"{w:04x}" for w in bf_rows[r]) for r in range(6)]
+    for r in range(6):
+        lines.append(f"qrow 4 1 {r} {q_scale[r]:08x} {q_bias[r]:08x} "
+                     + " ".join(f"{q:02x}" for q in q_codes[r]))
+    xs = [[ref_dequant(q, q_scale[r], q_bias[r]) for q in q_codes[r]] for r in range(6)]
+    job = 0
+    for table in (3, 4):
+        for mode in range(3):
+            bags = [[(r % 6, pat.bf16()) for r in range(k, k + n)] for k, n in ((0, 1), (2, 5), (1, 9))]
+            lines.append(f"job 0 {job} {table} 1 {mode} 0 {len(bags)} 000 ffffffff")
+            for b, entries in enumerate(bags):
+                lines.append(f"bag 0 {job} {b} 1 0 {len(entries)} "
+                             + " ".join(f"{row} {w:04x}" for row, w in entries))
+                weights = [w for _, w in entries]
+                if table == 3:
+                    words = ref_pool(mode, [bf_rows[r] for r, _ in entries], weights)
+                else:
+                    words = ref_pool_q8(mode, [xs[r] for r, _ in entries], weights)
+                text = " ".join(f"{w:08x}" for w in words)
+                lines.append(f"out 0 {job} {b} {text}")
+                lines.append(f"model 0 {job} {b} {text}")
+            job += 1
+    if change is not None:
+        lines = change(lines)
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def check_q8_reader(t, pat, out_dir):
+    state = pat.rng.getstate()
+
+    def make(name, change=None):
+        pat.rng.setstate(state)
+        path = os.path.join(out_dir, name)
+        write_q8_dump(path, pat, change)
+        return run_replay([path])
+
+    code, text = make("q8.dump")
+    t.expect("replay of a dump with a Q8 table passes",
+             code == 0 and "18 passed, 0 failed" in text and "9 of the compared bags from Q8 tables" in text,
+             text[-400:])
+
+    def flip_code(lines):
+        k = next(i for i, line in enumerate(lines) if line.startswith("qrow 4 1 2 "))
+        fields = lines[k].split()
+        fields[6 + 5] = f"{int(fields[6 + 5], 16) ^ 1:02x}"
+        lines[k] = " ".join(fields)
+        return lines
+    code, text = make("q8-code.dump", flip_code)
+    t.expect("replay of a dump with one changed code fails", code != 0 and " 0 failed" not in text, text[-400:])
+
+    def flip_bias(lines):
+        k = next(i for i, line in enumerate(lines) if line.startswith("qrow 4 1 1 "))
+        fields = lines[k].split()
+        fields[5] = f"{int(fields[5], 16) ^ 0x00400000:08x}"
+        lines[k] = " ".join(fields)
+        return lines
+    code, text = make("q8-bias.dump", flip_bias)
+    t.expect("replay of a dump with one changed bias fails", code != 0 and " 0 failed" not in text, text[-400:])
+
+    def short_row(lines):
+        k = next(i for i, line in enumerate(lines) if line.startswith("qrow"))
+        lines[k] = lines[k].rsplit(" ", 1)[0]
+        return lines
+    code, text = make("q8-short.dump", short_row)
+    t.expect("replay of a qrow with too few codes fails", code != 0, text[-400:])
+
+    def wide_scale(lines):
+        k = next(i for i, line in enumerate(lines) if line.startswith("qrow"))
+        fields = lines[k].split()
+        fields[4] = fields[4][1:]
+        lines[k] = " ".join(fields)
+        return lines
+    code, text = make("q8-scale.dump", wide_scale)
+    t.expect("replay of a scale of 7 hex digits fails", code != 0, text[-400:])
+
+    def as_bf16(lines):
+        return [line.replace("version 4 1 16 6 32 1", "version 4 1 16 6 32") for line in lines]
+    code, text = make("q8-format.dump", as_bf16)
+    t.expect("replay of qrow lines for a bf16 version fails", code != 0, text[-400:])
+
+    def row_in_q8(lines):
+        k = next(i for i, line in enumerate(lines) if line.startswith("row 3 1 0 "))
+        lines.insert(k, lines[k].replace("row 3 1 0 ", "row 4 1 0 "))
+        return lines
+    code, text = make("q8-row.dump", row_in_q8)
+    t.expect("replay of a row line for a Q8 version fails", code != 0, text[-400:])
+
+    def bad_format(lines):
+        return [line.replace("version 4 1 16 6 32 1", "version 4 1 16 6 32 2") for line in lines]
+    code, text = make("q8-unknown.dump", bad_format)
+    t.expect("replay of an unknown table format fails", code != 0, text[-400:])
+
 
 def main():
     parser = argparse.ArgumentParser(description="Check the replay arithmetic against SoftFloat")
@@ -546,6 +915,9 @@ def main():
     check_node(t, pat, args.count)
     check_bags(t, pat, 600)
     check_directed(t)
+    check_q8_steps(t, pat, args.count)
+    check_q8_bags(t, pat, 600)
+    check_q8_directed(t)
     check_reader(t, pat, os.path.join(args.out, "selftest"))
     print(f"{t.passed} passed, {t.failed} failed")
     return 0 if t.failed == 0 and t.passed > 0 else 1
