@@ -12,7 +12,7 @@ import test_replay as tr
 SIZES = list(range(1, 20)) + [23, 24, 25, 31, 33, 64, 100, 257]
 
 
-def make_bags(seed, count, stim):
+def make_bags(seed, count, q8_count, stim):
     pat = tr.Patterns(seed)
     bags = []
 
@@ -25,6 +25,14 @@ def make_bags(seed, count, stim):
         bags.append((k % 3, np.array(rows, dtype=np.uint16).reshape(n, 16),
                      np.array(weights, dtype=np.uint16)))
 
+    # Random Q8 bags, with ordinary rows and any scale and bias patterns
+    for k in range(q8_count):
+        n = SIZES[k % len(SIZES)]
+        dim = 16 if k % 7 else 80
+        codes, scale, bias, weights = tr.random_q8_bag(pat, n, dim)
+        rows = rp.Q8Rows(np.array(codes, dtype=np.uint8).reshape(n, dim), scale, bias)
+        bags.append((k % 3, rows, np.array(weights, dtype=np.uint16)))
+
     # Every bag of the cancelling stimulus
     if stim:
         dump = rp.Dump(stim)
@@ -36,10 +44,17 @@ def make_bags(seed, count, stim):
 
 
 def write(args):
-    bags = make_bags(args.seed, args.count, args.stim)
+    bags = make_bags(args.seed, args.count, args.q8_count, args.stim)
     os.makedirs(args.dir, exist_ok=True)
     with open(os.path.join(args.dir, "bags.txt"), "w", encoding="ascii") as handle:
         for mode, rows, weights in bags:
+            # A Q8 row lists its weight, scale, bias and codes
+            if isinstance(rows, rp.Q8Rows):
+                handle.write(f"qbag {mode} {rows.shape[0]} {rows.shape[1]}\n")
+                for i in range(rows.shape[0]):
+                    handle.write(f"{int(weights[i]):04x} {int(rows.scale[i]):08x} {int(rows.bias[i]):08x} "
+                                 + " ".join(f"{int(q):02x}" for q in rows.codes[i]) + "\n")
+                continue
             handle.write(f"bag {mode} {rows.shape[0]} {rows.shape[1]}\n")
             for i in range(rows.shape[0]):
                 handle.write(f"{int(weights[i]):04x} " + " ".join(f"{int(x):04x}" for x in rows[i]) + "\n")
@@ -48,7 +63,9 @@ def write(args):
             handle.write(" ".join(f"{int(x):08x}" for x in rp.bits(rp.pool_bag(mode, rows, weights))) + "\n")
             if (k + 1) % 500 == 0:
                 print(f"cross_model: {k + 1} bags replayed")
-    print(f"cross_model: wrote {len(bags)} bags, {sum(r.shape[0] for _, r, _ in bags)} rows, to {args.dir}")
+    q8 = [r for _, r, _ in bags if isinstance(r, rp.Q8Rows)]
+    print(f"cross_model: wrote {len(bags)} bags, {sum(r.shape[0] for _, r, _ in bags)} rows, to {args.dir}; "
+          f"{len(q8)} Q8 bags of {sum(r.shape[0] for r in q8)} rows")
     return 0
 
 
@@ -89,6 +106,7 @@ def main():
     w.add_argument("--dir", required=True)
     w.add_argument("--seed", type=int, default=7)
     w.add_argument("--count", type=int, default=1500, help="random bags")
+    w.add_argument("--q8-count", type=int, default=900, help="random Q8 bags")
     w.add_argument("--stim", help="stimulus file whose bags are added")
     c = sub.add_parser("compare", help="compare the model's results with the replay's")
     c.add_argument("--dir", required=True)
