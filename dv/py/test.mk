@@ -23,13 +23,17 @@ ifneq ($(filter top-stim,$(TESTS)),)
 TOP_DUMP_RUNS += stim:stim
 endif
 
+# Build Q runs come from the top-level tests' TOP_DUMP_RUNS_Q, in the same form. That file is
+# read before this one, so the list is known when the rules below are made.
+TOP_DUMP_RUNS_ALL = $(TOP_DUMP_RUNS) $(filter-out $(TOP_DUMP_RUNS),$(TOP_DUMP_RUNS_Q))
+
 py_run = $(word 1,$(subst :, ,$(1)))
 py_dump = $(TOP_DUMP_DIR)/$(word 1,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1))).dump
-TOP_DUMPS = $(foreach run,$(TOP_DUMP_RUNS),$(call py_dump,$(run)))
+TOP_DUMPS = $(foreach run,$(TOP_DUMP_RUNS_ALL),$(call py_dump,$(run)))
 
 TESTS += py-selftest py-model-cross py-bound-stim
 ifneq ($(wildcard dv/top/test.mk),)
-TESTS_LATE += $(foreach run,$(TOP_DUMP_RUNS),py-replay-$(call py_run,$(run))) py-bound-top
+TESTS_LATE += $(foreach run,$(TOP_DUMP_RUNS_ALL),py-replay-$(call py_run,$(run))) py-bound-top
 endif
 
 .PHONY: py-selftest py-model-cross py-bound-stim py-bound-top
@@ -61,7 +65,7 @@ define PY_REPLAY_RULE
 py-replay-$(call py_run,$(1)): $$(VENV)/.installed
 	$$(PY_RUN) $$(PY_DIR)/ion_replay.py $(call py_dump,$(1))
 endef
-$(foreach run,$(TOP_DUMP_RUNS),$(eval $(call PY_REPLAY_RULE,$(run))))
+$(foreach run,$(TOP_DUMP_RUNS_ALL),$(eval $(call PY_REPLAY_RULE,$(run))))
 
 # Check the bound on the design's binary32 results in every dump
 py-bound-top: $(VENV)/.installed
