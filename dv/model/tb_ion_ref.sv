@@ -363,9 +363,11 @@ module tb_ion_ref;
     expect_word("q8 D = 80 reads 3 beats", q.read_beats(), 3);
     expect_word("q8 D = 80 least stride", q.min_stride(), 88);
     for (int r = 0; r < 6; r++) begin
+      logic [31:0] minus_r[6] = '{32'h0, 32'hBF80_0000, 32'hC000_0000, 32'hC040_0000,
+                                  32'hC080_0000, 32'hC0A0_0000};
       codes.delete();
       for (int e = 0; e < 80; e++) codes.push_back(8'(e + r));
-      write_q8_row(mem, q.base + r * 96, 80, codes, 32'h3F00_0000, $shortrealtobits(-r));
+      write_q8_row(mem, q.base + r * 96, 80, codes, 32'h3F00_0000, minus_r[r]);
     end
     x = run_job(mem, errs, q, 0, '{32'd0, 32'd2, 32'd3}, '{0, 1, 5}, 3);
     expect_word("q8 job status", x.status, 0);
