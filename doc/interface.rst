@@ -684,7 +684,8 @@ element then gives:
 - weighted sum: the pair ``p_hi = mul(x, wide(w_i))`` and
   ``p_lo = RN(w_i * x - p_hi)``, where ``w_i * x`` is the exact product and
   ``RN`` rounds it to binary32. ``p_lo`` is +0 where ``p_hi`` is a NaN or an
-  infinity, and +0 where the product is exact.
+  infinity, and +0 where the product is exact. A negative remainder that
+  rounds to zero gives -0.
 
 A NaN or infinite scale or bias, a NaN from ``inf * 0``, or an ``x`` that
 overflows gives a NaN or infinite ``x``, which then follows the rules for

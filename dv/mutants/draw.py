@@ -34,7 +34,25 @@ UNIT_FILES = [
     ("rtl/lib/ion_ram_1r1w.sv", "ram", "test-ram", False),
     ("rtl/lib/ion_fp32_add.sv", "arith", "fp32_add", False),
     ("rtl/lib/ion_bf16_mul.sv", "arith", "fp32_add", False),
+    ("rtl/ion_dequant.sv", "dequant", "test-dequant", True),
+    ("rtl/lib/ion_fp32_bf16_mul.sv", "arith", "test-fp32-bf16-mul", False),
 ]
+
+# Build Q: files that only build Q compiles, the test that runs each unit in
+# build Q, and the top and file list that a Q mutant must build with
+QUANT_ONLY_FILES = {"rtl/ion_dequant.sv", "rtl/lib/ion_fp32_bf16_mul.sv"}
+QUANT_TESTS = {
+    "ctrl": "test-ctrl-q",
+    "vermgr": "test-vermgr-q",
+    "stream": "test-stream-q",
+    "rob": "test-rob-q",
+    "accum": "test-accum-q",
+    "dequant": "test-dequant",
+    "arith": "test-fp32-bf16-mul",
+}
+QUANT_FILE_LIST = "rtl/ion_q.f"
+QUANT_TOP = "ion_top_q"
+QUANT_WORD = re.compile(r"\b(q8|Quant|quant|tbl_q8|\w*_q8|q8_\w*)\b")
 
 # The macro tiling of the RAM wrapper is run only by its macro test
 RAM_MACRO_TEST = "test-ram-macros"
@@ -135,6 +153,37 @@ def logic_lines(path):
         if re.search(r"\$(error|fatal|warning|info|display|write|finish|stop)\b", code):
             continue
         yield number, text
+
+
+def quant_lines(path):
+    """Line numbers of a file's build Q logic.
+
+    A line is build Q logic when it lies in a block that only a build with
+    Q8 tables generates, or when it names the Q8 format or the quant switch.
+    """
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    if path in QUANT_ONLY_FILES:
+        return set(range(1, len(lines) + 1))
+    inside = set()
+    depth = 0
+    guards = []
+    for number, text in enumerate(lines, 1):
+        code = strip_comment(text)
+        if guards or QUANT_WORD.search(code):
+            inside.add(number)
+        pending = bool(re.search(r"\bif\s*\(.*\b[Qq]uant\b", code))
+        for token in re.findall(r"\bbegin\b|\bend\b", code):
+            if token == "begin":
+                depth += 1
+                if pending:
+                    guards.append(depth)
+                    pending = False
+            else:
+                if guards and guards[-1] == depth:
+                    guards.pop()
+                depth -= 1
+    return inside
 
 
 def reset_branch_lines(path):
@@ -489,9 +538,22 @@ def shuffled(candidates, seed, work):
     return order
 
 
-def builds(root, path, number, new_text, work):
+def file_list(root, path):
+    """The sources that a .f file lists, comments dropped."""
+    with open(os.path.join(root, path), encoding="utf-8") as handle:
+        return [line.split("//", 1)[0].strip() for line in handle
+                if line.split("//", 1)[0].strip()]
+
+
+def builds(root, path, number, new_text, work, quant=False):
     """Check with the lint front end that the design builds with one mutant."""
-    sources = PACKAGES + [f for f, _, _, _ in UNIT_FILES] + [TOP_FILE]
+    if quant:
+        sources = file_list(root, QUANT_FILE_LIST)
+        top = QUANT_TOP
+    else:
+        sources = PACKAGES + [f for f, _, _, _ in UNIT_FILES if f not in QUANT_ONLY_FILES]
+        sources += [TOP_FILE]
+        top = "ion_top"
     mutated = os.path.join(work, "mutated_" + os.path.basename(path))
     with open(os.path.join(root, path), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
@@ -500,7 +562,7 @@ def builds(root, path, number, new_text, work):
         handle.write("\n".join(lines))
     files = [mutated if source == path else os.path.join(root, source) for source in sources]
     slang = os.environ.get("SLANG", "slang")
-    result = subprocess.run([slang, "--quiet", "--top", "ion_top"] + files,
+    result = subprocess.run([slang, "--quiet", "--top", top] + files,
                             capture_output=True, text=True)
     return result.returncode == 0
 
@@ -536,6 +598,9 @@ def main():
                         "or line by line as line_is_control does")
     parser.add_argument("--prefix", default="m", help="letter that starts each new id")
     parser.add_argument("--title", default="Mutant table", help="first line of a new table")
+    parser.add_argument("--quant", action="store_true",
+                        help="draw from the build Q logic of the files only, run by each unit's "
+                        "build Q test")
     args = parser.parse_args()
     root = os.getcwd()
 
@@ -562,6 +627,10 @@ def main():
             print(f"draw: FAILED: {path} is missing")
             return 1
         texts = dict(logic_lines(path))
+        if args.quant:
+            quant = quant_lines(path)
+            texts = {number: text for number, text in texts.items() if number in quant}
+            test = QUANT_TESTS.get(unit, test)
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().split("\n")
         if args.part_by == "line":
@@ -604,7 +673,7 @@ def main():
                         new_text = operator(text)
                     if new_text is None or new_text == text:
                         continue
-                    if not builds(root, path, number, new_text, work):
+                    if not builds(root, path, number, new_text, work, args.quant):
                         print(f"draw: {path}:{number} {name} does not build, next operator")
                         continue
                     test = RAM_MACRO_TEST if number in info["macro"] else info["test"]
