@@ -27,11 +27,12 @@ module ion_dequant
   // Beats waiting for their group slots
   localparam int unsigned InDepth = 4;
 
-  // Every entry issued is owed a place in the output queue, which has room for
-  // one credit's whole round trip: the operand register, both leaves, the
-  // queue's own register and the credit's return.
+  // Every entry issued is owed a place in the output queue, which has one for
+  // each stage from the operand register to the adders' output. A group that
+  // leaves returns its credit in the same cycle and results bypass an empty
+  // queue, so that this depth keeps one group per cycle flowing.
   localparam int unsigned InfoDepth = MulLatency + AddLatency;
-  localparam int unsigned OutDepth = 1 + InfoDepth + 2;
+  localparam int unsigned OutDepth = 1 + InfoDepth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned InCountWidth = $clog2(InDepth + 1);
@@ -202,14 +203,16 @@ module ion_dequant
   );
 
   // Issue one group per cycle while the output queue has a place for it
-  // A beat of two groups leaves the queue with its second group.
+  // A beat of two groups leaves the queue with its second group. The credit
+  // of a group that leaves in this cycle is used at once, which puts the
+  // consumer's ready on the path to the issue flags but not to the operands.
   credit_t credits;
   logic    half;
   logic    issue;
   logic    head_last;
   logic    grp_fire;
 
-  assign issue     = head_valid && (credits != '0);
+  assign issue     = head_valid && ((credits != '0) || grp_fire);
   assign head_last = !head.pair || half;
   assign head_pop  = issue && head_last;
   assign grp_fire  = grp_valid_o && grp_ready_i;
@@ -251,18 +254,17 @@ module ion_dequant
     end
   end
 
+  // Load the operands in every cycle, so that ready drives no enable of theirs
   always_ff @(posedge clk) begin
-    if (issue) begin
-      operand_scale      <= head.scale;
-      operand_info.kind  <= head.kind;
-      operand_info.bias  <= head.bias;
-      operand_info.group <= head.group + beat_t'(half);
-      operand_info.err   <= head.err;
-      operand_info.tok   <= head.tok;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        operand_code[lane]    <= operand_code_next[lane];
-        operand_element[lane] <= head.data[lane*ElementWidth+:ElementWidth];
-      end
+    operand_scale      <= head.scale;
+    operand_info.kind  <= head.kind;
+    operand_info.bias  <= head.bias;
+    operand_info.group <= head.group + beat_t'(half);
+    operand_info.err   <= head.err;
+    operand_info.tok   <= head.tok;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      operand_code[lane]    <= operand_code_next[lane];
+      operand_element[lane] <= head.data[lane*ElementWidth+:ElementWidth];
     end
   end
 
@@ -333,16 +335,22 @@ module ion_dequant
   end
 
   // Output queue
+  // A result leaves at once while the queue is empty and the consumer is
+  // ready, and waits in the queue otherwise.
+  logic                         result_valid;
+  ion_grp_t                     result;
   logic                         out_push;
   logic                         out_ready;
-  ion_grp_t                     out_entry;
+  logic                         queue_valid;
+  ion_grp_t                     queue_head;
   logic     [OutCountWidth-1:0] out_count;
 
-  assign out_push        = info_valid[InfoDepth-1];
-  assign out_entry.data  = out_data;
-  assign out_entry.group = info[InfoDepth-1].group;
-  assign out_entry.err   = info[InfoDepth-1].err;
-  assign out_entry.tok   = info[InfoDepth-1].tok;
+  assign result_valid = info_valid[InfoDepth-1];
+  assign result.data  = out_data;
+  assign result.group = info[InfoDepth-1].group;
+  assign result.err   = info[InfoDepth-1].err;
+  assign result.tok   = info[InfoDepth-1].tok;
+  assign out_push     = result_valid && (queue_valid || !grp_ready_i);
 
   ion_fifo #(
       .data_t(ion_grp_t),
@@ -352,12 +360,15 @@ module ion_dequant
       .rst_n    (rst_n),
       .in_valid (out_push),
       .in_ready (out_ready),
-      .in_data  (out_entry),
-      .out_valid(grp_valid_o),
+      .in_data  (result),
+      .out_valid(queue_valid),
       .out_ready(grp_ready_i),
-      .out_data (grp_o),
+      .out_data (queue_head),
       .count    (out_count)
   );
+
+  assign grp_valid_o = queue_valid || result_valid;
+  assign grp_o       = queue_valid ? queue_head : result;
 
   // Assertions
 
@@ -509,7 +520,7 @@ module ion_dequant
 
   ion_dequant_lanes_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    product_valid == {NumLanes{info_valid[MulLatency-1]}} && lane_valid == {NumLanes{out_push}})
+    product_valid == {NumLanes{info_valid[MulLatency-1]}} && lane_valid == {NumLanes{result_valid}})
   else $error("ion_dequant: lane results out of step with their fields");
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_rem_check

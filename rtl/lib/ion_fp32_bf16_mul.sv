@@ -29,7 +29,7 @@ module ion_fp32_bf16_mul
   localparam int unsigned ZeroCountWidth = $clog2(SigWidth + 1);
   localparam int unsigned HalfZeroCountWidth = $clog2(HalfSigWidth + 1);
   localparam int unsigned ZeroSumWidth = $clog2(ProductWidth);
-  // Signed exponent range covers -160 to 381
+  // Signed exponent range covers -179 to 381
   localparam int unsigned ExpCalcWidth = ExpWidth + 3;
   localparam int Bias = 127;
 

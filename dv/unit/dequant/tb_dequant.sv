@@ -86,6 +86,8 @@ module tb_dequant;
   int       err_groups = 0;
   int       nonfinite_values = 0;
   int       ready_in_reset = 0;
+  int       out_queue_full = 0;
+  int       in_queue_full = 0;
 
   // Output window of the rate measurement
   int       window_first = -1;
@@ -505,6 +507,16 @@ module tb_dequant;
     end
   end
 
+  // Count the cycles in which either queue of the unit is full
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out_queue.count == u_dut.OutDepth) begin
+      out_queue_full++;
+    end
+    if (rst_n && u_dut.u_in_queue.count == u_dut.InDepth) begin
+      in_queue_full++;
+    end
+  end
+
   // Present the next queued beat
   function automatic void present_next();
     rel_valid = 1'b1;
@@ -734,7 +746,10 @@ module tb_dequant;
     $display("totals: %0d Q8 groups (%0d from a scale beat), %0d bf16 groups, %0d tokens",
              q8_groups, meta_groups, wide_groups, tokens_seen);
     $display("totals: %0d groups with err, %0d non-finite values", err_groups, nonfinite_values);
-    if (meta_groups == 0 || err_groups == 0 || nonfinite_values == 0 || tokens_seen == 0) begin
+    $display("totals: output queue full in %0d cycles, input queue full in %0d cycles",
+             out_queue_full, in_queue_full);
+    if (meta_groups == 0 || err_groups == 0 || nonfinite_values == 0 || tokens_seen == 0 ||
+        out_queue_full == 0 || in_queue_full == 0) begin
       fail("a planned case never occurred");
     end
     $display("%0d passed, %0d failed", passed, failed);
