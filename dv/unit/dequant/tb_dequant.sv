@@ -89,6 +89,9 @@ module tb_dequant;
   int       out_queue_full = 0;
   int       in_queue_full = 0;
 
+  // Cycle of the first beat taken in a measured run
+  int       first_taken = -1;
+
   // Output window of the rate measurement
   int       window_first = -1;
   int       window_last = -1;
@@ -395,6 +398,9 @@ module tb_dequant;
   // Take a beat that the unit accepted, and expect its entries
   function automatic void accept_beat();
     beats_taken++;
+    if (first_taken < 0) begin
+      first_taken = cycle;
+    end
     while (current_entries.size() != 0) begin
       expected.push_back(current_entries.pop_front());
       expected_checks.push_back(current_checks.pop_front());
@@ -574,6 +580,7 @@ module tb_dequant;
     window_first   = -1;
     window_last    = -1;
     window_entries = 0;
+    first_taken    = -1;
     drain(label);
     span = window_last - window_first + 1;
     $display("rate: %s: %0d entries in %0d cycles, %0.3f per cycle, %0d idle (%0d allowed)", label,
@@ -637,11 +644,16 @@ module tb_dequant;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // Rate of Q8 rows of every width, continuous input and a ready consumer
-    $display("phase rate: Q8 rows of each width, %0d rows each", RateRows);
-    gap_percent   = 0;
+    // Latency of one bf16 beat through an idle unit
+    gap_percent = 0;
     ready_percent = 100;
     stall_percent = 0;
+    add_wide_row(64, 0);
+    measure("bf16 D=64 into an idle unit", 4, 0);
+    $display("latency: first group taken %0d cycles after its beat", window_first - first_taken);
+
+    // Rate of Q8 rows of every width, continuous input and a ready consumer
+    $display("phase rate: Q8 rows of each width, %0d rows each", RateRows);
     for (int dim = MinDim; dim <= MaxDim; dim += DimStep) begin
       for (int row = 0; row < RateRows; row++) begin
         fp_t scale;
