@@ -6,7 +6,8 @@ only the requirements and the plan. Each finding was worked through a concrete
 case, and the architecture and this specification carry its fix. A second
 reading of the plan added the R rows. The M rows come from the Murphi models
 described in :doc:`models`. The V rows come from the tests and reviews of
-the RTL.
+the RTL. The BQ rows come from a review of the build Q plan by one reviewer who
+had only the requirements, the plan and the build S specification.
 
 The last column names the test or run that covers the case. A case whose test
 is not yet in the suite says so.
@@ -131,9 +132,13 @@ is not yet in the suite says so.
      - A build Q row split at 4 KB has its scale and bias in the second read,
        which may not have returned when the first is released.
      - medium
-     - Build Q is not built yet. Its rule will release a split row only when
-       both reads have returned.
-     - not built yet
+     - A Q8 row is released only when every beat of it has arrived, both
+       reads of a split row included, and its last beat, which holds the scale
+       and bias, leaves first. Both reads of a split row are always issued.
+     - ``test-rob-q`` (every split point at every width, out-of-order returns
+       and errors on either part), ``test-stream-q`` (abort between the two
+       reads), ``top-q8-split-q``, ``top-q8-abort-q`` and the Q8 proof of
+       ``make formal``
    * - R-6
      - The job gave no index count, so index prefetch either overruns the
        array into an unmapped page or waits for the offsets.
@@ -249,3 +254,43 @@ is not yet in the suite says so.
        followed it, and the specification now states it.
      - ``top-meta-err-unused`` and the model's own checks in
        ``top-ref-model``
+   * - BQ-1
+     - Q8 rows of 128 dimensions released at one beat per two cycles. The
+       beat of scale and bias takes a slot and gives no group, so the
+       accumulator gets 8 groups in 10 cycles (80%), 67% at 64 dimensions.
+     - medium
+     - Release is paced by the dequantizer's group slots through a short
+       credited queue. A beat costs as many cycles as it has groups, so a
+       beat without codes costs none.
+     - ``test-dequant`` (one group per cycle at every width), ``top-q8-rate-q``
+       (the accumulator's share of cycles with a group at 64, 80, 128 and 256
+       dimensions)
+   * - BQ-2
+     - Weighted sum, one row, code 1, scale 0x3F800001, bias -1.0 and weight
+       0x3F81. Folding the weight into scale and bias before dequantizing
+       gives 2^-23 where the exact product is 2^-23 + 2^-30.
+     - medium
+     - Each element is dequantized first, independent of the weight. In
+       weighted mode the product is carried as a pair, and its rounding
+       remainder is added into the new compensation by a fifth addition.
+     - ``top-fp-steps``, ``top-ref-model``, ``top-q8-directed-q`` (this case
+       and others like it), ``test-accum-q``, ``py-bound-stim`` and
+       ``py-bound-top`` over Q8 bags built to cancel
+   * - BQ-3
+     - Sixty-four dimensions and a 9-row bag whose rows 1 to 7 are out of
+       range. The poison tokens carry no groups, so row 8 reaches partial 0
+       before row 0's Kahan write has landed.
+     - low
+     - The accumulator's hazard wait holds such a read in both builds. The
+       revisit bound is stated for rows that carry groups.
+     - ``top-bq3`` and ``top-bq3-q`` (bit-exact, with a cover point on the
+       hazard wait)
+   * - BQ-4
+     - An 80-dimension Q8 row releases its last beat, which holds 16 codes
+       beside the scale and bias, first. A dequantizer that took only the
+       scale and bias from it would never write elements 64 to 79.
+     - low
+     - The codes of the first released beat leave as the row's last group
+       when the dimension is an odd multiple of 16.
+     - ``test-dequant`` and ``top-q8-dims-q`` (every width from 64 to 256 in
+       steps of 16)
