@@ -17,6 +17,7 @@ module ion_vermgr
     input  logic          [               TableWidth-1:0] tbl_sel_i,
     output logic          [                 GenWidth-1:0] tbl_gen_o,
     output logic          [                          1:0] tbl_valid_o,
+    output logic                                          tbl_q8_o,
     output logic                                          event_valid_o,
     output ion_event_t                                    event_o,
     output logic          [$clog2(Cfg.event_depth+1)-1:0] event_count_o,
@@ -364,10 +365,43 @@ module ion_vermgr
   always_comb begin
     lookup_desc_o       = dir_read_data;
     lookup_desc_o.valid = rsp_desc_valid_q;
+    lookup_desc_o.q8    = Cfg.quant && dir_read_data.q8;
   end
 
   assign lookup_rsp_valid_o = rsp_valid_q;
   assign lookup_gen_o       = rsp_gen_q;
+
+  // Keep each slot's format in flops for the table state
+  // The directory's one read port serves lookups, so the host's view of the active format
+  // comes from a copy written with the staged slot. An invalid active descriptor shows bf16.
+  if (Cfg.quant) begin : gen_q8_state
+    logic [Tables-1:0] slot0_q8_q;
+    logic [Tables-1:0] slot1_q8_q;
+
+    for (genvar t = 0; t < Tables; t++) begin : gen_table_q8
+      logic stage_q8_here;
+
+      assign stage_q8_here = stage_take && (stage_i.table_id == table_t'(t));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot0_q8_q[t] <= 1'b0;
+          slot1_q8_q[t] <= 1'b0;
+        end else if (stage_q8_here) begin
+          if (active_q[t]) begin
+            slot0_q8_q[t] <= stage_i.desc.q8;
+          end else begin
+            slot1_q8_q[t] <= stage_i.desc.q8;
+          end
+        end
+      end
+    end
+
+    assign tbl_q8_o = active_valid[tbl_sel_i] &&
+        (active_q[tbl_sel_i] ? slot1_q8_q[tbl_sel_i] : slot0_q8_q[tbl_sel_i]);
+  end else begin : gen_bf16_state
+    assign tbl_q8_o = 1'b0;
+  end
 
   // Update the directory flops
   for (genvar t = 0; t < Tables; t++) begin : gen_table

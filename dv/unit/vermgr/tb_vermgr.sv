@@ -16,6 +16,7 @@ interface tb_vermgr_if (
   logic          [          TableWidth-1:0] tbl_sel;
   logic          [            GenWidth-1:0] tbl_gen;
   logic          [                     1:0] tbl_valid;
+  logic                                     tbl_q8;
   logic                                     event_valid;
   ion_event_t                               event_head;
   logic          [$clog2(EventDepth+1)-1:0] event_count;
@@ -39,6 +40,15 @@ package tb_vermgr_pkg;
   localparam int Never = 32'h7fff_ffff;
   localparam int NoCycle = -1;
   localparam int MaxLookupLatency = 4;
+
+  // Build under test: Q carries the table format, S shows bf16 everywhere
+`ifdef ION_BUILD_Q
+  localparam bit BuildQ = 1'b1;
+  localparam ion_cfg_t TbCfg = IonCfgQ;
+`else
+  localparam bit BuildQ = 1'b0;
+  localparam ion_cfg_t TbCfg = IonCfgS;
+`endif
 
   // One table version as the specification defines it
   class tb_version;
@@ -142,6 +152,8 @@ package tb_vermgr_pkg;
     int stage_refusals;
     int commit_refusals;
     int drops_waited;
+    int q8_lookups;
+    int q8_states;
 
     // Directory as the host set it, in post-commit form
     ion_tbl_desc_t slot_desc[NumTables][2];
@@ -162,6 +174,7 @@ package tb_vermgr_pkg;
     int lookup_latency;
     int last_response_gen;
     bit last_response_valid;
+    bit last_response_q8;
     bit lookup_pending;
     tb_lookup_t lookup_request;
 
@@ -186,6 +199,7 @@ package tb_vermgr_pkg;
     bit no_drop;
     bit force_drop;
     int forced_drop_slot;
+    int forced_sel;
     bit skip_negedge;
     int lookup_wait;
     bit expect_stage_refused;
@@ -259,6 +273,7 @@ package tb_vermgr_pkg;
       force_stage = 1'b0;
       force_commit = 1'b0;
       force_drop = 1'b0;
+      forced_sel = -1;
       lookup_wait = 0;
       quiet = 1'b0;
       no_pop = 1'b0;
@@ -349,6 +364,7 @@ package tb_vermgr_pkg;
       if (!v.existed) return got.valid == 1'b0;
       expected = v.desc;
       expected.valid = 1'b1;
+      expected.q8 = BuildQ && v.desc.q8;
       return got == expected;
     endfunction
 
@@ -361,6 +377,8 @@ package tb_vermgr_pkg;
       latency = cycle - l.fire;
       last_response_gen = int'(got_gen);
       last_response_valid = got_desc.valid;
+      last_response_q8 = got_desc.q8;
+      if (got_desc.q8 === 1'b1) q8_lookups++;
       if (lookup_latency < 0) begin
         lookup_latency = latency;
         check(latency >= 1 && latency <= MaxLookupLatency, $sformatf(
@@ -431,14 +449,23 @@ package tb_vermgr_pkg;
       end
     endfunction
 
+    // Format shown for a table version: Q8 only for a valid Q8 descriptor in build Q
+    function bit shown_q8(tb_version v);
+      return BuildQ && v != null && v.existed && v.desc.q8;
+    endfunction
+
     // Table state outputs
-    function void observe_table(int table_id, logic [GenWidth-1:0] got_gen, logic [1:0] got_valid);
+    function void observe_table(int table_id, logic [GenWidth-1:0] got_gen, logic [1:0] got_valid,
+                                logic got_q8);
       tb_version earlier_version, later_version;
       tb_commit c;
       candidates(table_id, cycle, earlier_version, later_version, c);
       if (c == null) begin
         tb_version v;
         v = active_version(table_id);
+        check(got_q8 === shown_q8(v), $sformatf(
+              "table %0d state format %b, expected %b", table_id, got_q8, shown_q8(v)));
+        if (got_q8 === 1'b1) q8_states++;
         check(
             int'(got_gen) == gen[table_id] &&
               got_valid == {slot_valid[table_id][!active[table_id]], slot_valid[table_id][active[table_id]]},
@@ -454,6 +481,14 @@ package tb_vermgr_pkg;
             ));
         if (v == null) fail("model has no active version");
       end else if (int'(got_gen) == earlier_version.gen) begin
+        check(got_q8 === shown_q8(earlier_version), $sformatf(
+              "table %0d state format %b before its commit, expected %b",
+              table_id,
+              got_q8,
+              shown_q8(
+                  earlier_version
+              )
+              ));
         check(got_valid == {c.pre_staged_valid[table_id], earlier_version.existed}, $sformatf(
               "table %0d state valid %b before its commit, expected %b",
               table_id,
@@ -464,6 +499,14 @@ package tb_vermgr_pkg;
               ));
         evidence(c, 1'b0, cycle, "table state");
       end else if (int'(got_gen) == later_version.gen) begin
+        check(got_q8 === shown_q8(later_version), $sformatf(
+              "table %0d state format %b after its commit, expected %b",
+              table_id,
+              got_q8,
+              shown_q8(
+                  later_version
+              )
+              ));
         check(got_valid == {c.post_staged_valid[table_id], later_version.existed}, $sformatf(
               "table %0d state valid %b after its commit, expected %b",
               table_id,
@@ -620,7 +663,7 @@ package tb_vermgr_pkg;
       end
 
       // Table state
-      observe_table(int'(vif.tbl_sel), vif.tbl_gen, vif.tbl_valid);
+      observe_table(int'(vif.tbl_sel), vif.tbl_gen, vif.tbl_valid, vif.tbl_q8);
 
       // Slots
       for (int s = 0; s < NumJobs; s++) begin
@@ -653,7 +696,8 @@ package tb_vermgr_pkg;
     // Random descriptor
     function ion_tbl_desc_t random_desc();
       ion_tbl_desc_t d;
-      d.reserved = 23'($urandom);
+      d.reserved = 22'($urandom);
+      d.q8 = 1'($urandom);
       d.valid = ($urandom_range(99) < knobs.valid_rate);
       d.dim = 9'($urandom);
       d.stride = 20'($urandom);
@@ -752,7 +796,9 @@ package tb_vermgr_pkg;
       end
 
       // Table state select, watching a table of an unresolved commit
-      if (current != null && current.new_min == Never && current.mask != '0) begin
+      if (forced_sel >= 0) begin
+        vif.tbl_sel <= TableWidth'(forced_sel);
+      end else if (current != null && current.new_min == Never && current.mask != '0) begin
         int watched[$];
         for (int t = 0; t < NumTables; t++) if (current.mask[t]) watched.push_back(t);
         vif.tbl_sel <= TableWidth'(watched[$urandom_range(watched.size()-1)]);
@@ -979,7 +1025,7 @@ module tb_vermgr;
   tb_vermgr_if vif (.clk(clk));
 
   ion_vermgr #(
-      .Cfg(IonCfgS)
+      .Cfg(TbCfg)
   ) u_dut (
       .clk               (clk),
       .rst_n             (vif.rst_n),
@@ -993,6 +1039,7 @@ module tb_vermgr;
       .tbl_sel_i         (vif.tbl_sel),
       .tbl_gen_o         (vif.tbl_gen),
       .tbl_valid_o       (vif.tbl_valid),
+      .tbl_q8_o          (vif.tbl_q8),
       .event_valid_o     (vif.event_valid),
       .event_o           (vif.event_head),
       .event_count_o     (vif.event_count),
@@ -1384,6 +1431,73 @@ module tb_vermgr;
     finish_test("counterexample: generation wrap", errors_before);
   endtask
 
+  // Table format through staging, commit and lookup, and a held version across a format change
+  task automatic test_format();
+    ion_tbl_desc_t q8_desc;
+    ion_tbl_desc_t bf16_desc;
+    ion_tbl_desc_t gone_desc;
+    int errors_before;
+    before_test(errors_before);
+    env.knobs.pop_rate = 100;
+    env.no_pop = 1'b0;
+    q8_desc = valid_desc();
+    q8_desc.q8 = 1'b1;
+    bf16_desc = valid_desc();
+    bf16_desc.q8 = 1'b0;
+    gone_desc = valid_desc();
+    gone_desc.q8 = 1'b1;
+    gone_desc.valid = 1'b0;
+
+    // A Q8 version, looked up and held
+    env.stage(7, q8_desc);
+    env.commit(64'h80);
+    env.wait_commit_done(100);
+    env.forced_sel = 7;
+    env.run(2);
+    env.check(vif.tbl_q8 === BuildQ, $sformatf("table 7 shows format %b after a Q8 commit",
+                                                vif.tbl_q8));
+    hold_table(7, 3);
+    env.check(env.last_response_valid && env.last_response_q8 === BuildQ, $sformatf(
+              "lookup of Q8 table 7 gave valid %b format %b", env.last_response_valid,
+              env.last_response_q8));
+
+    // The staged slot changes nothing that is active
+    env.stage(7, bf16_desc);
+    env.run(2);
+    env.check(vif.tbl_q8 === BuildQ, "staging a bf16 descriptor changed the active format");
+
+    // Back to bf16 while slot 3 still holds the Q8 version
+    env.commit(64'h80);
+    env.wait_commit_done(100);
+    env.run(2);
+    env.check(vif.tbl_q8 === 1'b0, "table 7 still shows Q8 after a bf16 commit");
+    hold_table(7, 4);
+    env.check(env.last_response_valid && env.last_response_q8 === 1'b0,
+              "lookup after the bf16 commit gave Q8");
+    env.check(env.slot_version[3] != null && env.slot_version[3].desc.q8 &&
+                  env.slot_version[4] != null && !env.slot_version[4].desc.q8,
+              "slots 3 and 4 do not hold the Q8 and bf16 versions");
+
+    // An invalid descriptor with the format bit set shows bf16
+    env.stage(7, gone_desc);
+    env.commit(64'h80);
+    env.wait_commit_done(100);
+    env.run(2);
+    env.check(vif.tbl_q8 === 1'b0 && vif.tbl_valid[0] === 1'b0,
+              "removed table 7 shows Q8 or a valid descriptor");
+    hold_table(7, 5);
+    env.check(!env.last_response_valid, "lookup of removed table 7 gave a valid descriptor");
+
+    // Q8 again from the slot that the removal freed
+    env.stage(7, q8_desc);
+    env.commit(64'h80);
+    env.wait_commit_done(100);
+    env.run(2);
+    env.check(vif.tbl_q8 === BuildQ, "table 7 does not show Q8 after its second Q8 commit");
+    env.drain_and_check(2000);
+    finish_test("table format through staging, commit and lookup", errors_before);
+  endtask
+
   task automatic before_test(output int errors_before);
     errors_before = env.errors;
     do_reset(3);
@@ -1449,11 +1563,22 @@ module tb_vermgr;
     test_reserved_room();
     test_commit_apart_from_drop();
     test_generation_wrap();
+    test_format();
     test_random("random, 4 tables", 20000, 4, 50, 3, 2, 0);
     test_random("random, 64 tables", 20000, 64, 60, 2, 12, 0);
     test_random("random, slow pops", 20000, 8, 3, 5, 4, 0);
     test_random("random, resets in traffic", 12000, 6, 40, 4, 3, 3);
 
+    $display("[tb_vermgr] build %s: %0d Q8 lookups and %0d Q8 table states seen", BuildQ ? "Q" : "S",
+             env.q8_lookups, env.q8_states);
+    if (BuildQ && (env.q8_lookups == 0 || env.q8_states == 0)) begin
+      env.fail("no Q8 lookup or Q8 table state seen in build Q");
+      failed++;
+    end
+    if (!BuildQ && (env.q8_lookups != 0 || env.q8_states != 0)) begin
+      env.fail("Q8 format seen in build S");
+      failed++;
+    end
     $display("[tb_vermgr] %0d checks, %0d errors", env.checks, env.errors);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("[tb_vermgr] %0d tests failed", failed);
