@@ -1454,12 +1454,14 @@ module tb_vermgr;
     env.wait_commit_done(100);
     env.forced_sel = 7;
     env.run(2);
-    env.check(vif.tbl_q8 === BuildQ, $sformatf("table 7 shows format %b after a Q8 commit",
-                                                vif.tbl_q8));
+    env.check(vif.tbl_q8 === BuildQ, $sformatf(
+              "table 7 shows format %b after a Q8 commit", vif.tbl_q8));
     hold_table(7, 3);
     env.check(env.last_response_valid && env.last_response_q8 === BuildQ, $sformatf(
-              "lookup of Q8 table 7 gave valid %b format %b", env.last_response_valid,
-              env.last_response_q8));
+              "lookup of Q8 table 7 gave valid %b format %b",
+              env.last_response_valid,
+              env.last_response_q8
+              ));
 
     // The staged slot changes nothing that is active
     env.stage(7, bf16_desc);
@@ -1474,9 +1476,10 @@ module tb_vermgr;
     hold_table(7, 4);
     env.check(env.last_response_valid && env.last_response_q8 === 1'b0,
               "lookup after the bf16 commit gave Q8");
-    env.check(env.slot_version[3] != null && env.slot_version[3].desc.q8 &&
+    env.check(
+        env.slot_version[3] != null && env.slot_version[3].desc.q8 &&
                   env.slot_version[4] != null && !env.slot_version[4].desc.q8,
-              "slots 3 and 4 do not hold the Q8 and bf16 versions");
+        "slots 3 and 4 do not hold the Q8 and bf16 versions");
 
     // An invalid descriptor with the format bit set shows bf16
     env.stage(7, gone_desc);
@@ -1569,8 +1572,8 @@ module tb_vermgr;
     test_random("random, slow pops", 20000, 8, 3, 5, 4, 0);
     test_random("random, resets in traffic", 12000, 6, 40, 4, 3, 3);
 
-    $display("[tb_vermgr] build %s: %0d Q8 lookups and %0d Q8 table states seen", BuildQ ? "Q" : "S",
-             env.q8_lookups, env.q8_states);
+    $display("[tb_vermgr] build %s: %0d Q8 lookups and %0d Q8 table states seen",
+             BuildQ ? "Q" : "S", env.q8_lookups, env.q8_states);
     if (BuildQ && (env.q8_lookups == 0 || env.q8_states == 0)) begin
       env.fail("no Q8 lookup or Q8 table state seen in build Q");
       failed++;
