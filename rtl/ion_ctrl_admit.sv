@@ -171,9 +171,19 @@ module ion_ctrl_admit
 
   assign table_bad = pend.hold && !lookup_desc_i.valid;
 
+  // Take the table format only where the build has Q8 tables
+  logic lookup_q8;
+
+  if (Cfg.quant) begin : gen_q8_format
+    assign lookup_q8 = lookup_desc_i.q8;
+  end else begin : gen_bf16_format
+    assign lookup_q8 = 1'b0;
+  end
+
   // Reserved descriptor bits and the low dimension bits carry nothing here
   logic unused_desc_bits;
-  assign unused_desc_bits = ^{lookup_desc_i.reserved, lookup_desc_i.dim[RowBeatLow-1:0]};
+  assign unused_desc_bits = ^{lookup_desc_i.reserved, lookup_desc_i.dim[RowBeatLow-1:0],
+      lookup_desc_i.q8};
 
   // Job table
   for (genvar slot = 0; slot < Jobs; slot++) begin : gen_slot
@@ -204,6 +214,7 @@ module ion_ctrl_admit
           jobs_q[slot].tbl_base   <= lookup_desc_i.base;
           jobs_q[slot].tbl_rows   <= lookup_desc_i.rows;
           jobs_q[slot].tbl_stride <= lookup_desc_i.stride;
+          jobs_q[slot].tbl_q8     <= lookup_q8;
           jobs_q[slot].row_beats  <= lookup_desc_i.dim[RowBeatLow+:5];
           if (table_bad) begin
             jobs_q[slot].status.invalid_table <= 1'b1;

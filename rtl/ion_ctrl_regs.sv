@@ -22,6 +22,7 @@ module ion_ctrl_regs
     output logic       [            TableWidth-1:0] tbl_sel_o,
     input  logic       [              GenWidth-1:0] tbl_gen_i,
     input  logic       [                       1:0] tbl_valid_i,
+    input  logic                                    tbl_q8_i,
     input  logic                                    event_valid_i,
     input  ion_event_t                              event_i,
     input  logic       [  $clog2(EventDepth+1)-1:0] event_count_i,
@@ -79,6 +80,7 @@ module ion_ctrl_regs
   // Staging checks
   localparam logic [8:0] DimMin = 9'd64;
   localparam logic [8:0] DimMax = 9'd256;
+  localparam logic [19:0] Q8MetaStride = 20'(Q8MetaBytes);
 
   typedef logic [15:0] reg_addr_t;
   typedef logic [31:0] word_t;
@@ -110,6 +112,7 @@ module ion_ctrl_regs
   logic      [                   19:0] stage_stride_q;
   logic      [                    8:0] stage_dim_q;
   logic                                stage_desc_valid_q;
+  logic                                stage_q8_q;
   logic      [         TableWidth-1:0] table_select_q;
   logic                                stage_valid_q;
   logic                                commit_valid_q;
@@ -141,6 +144,9 @@ module ion_ctrl_regs
   logic                                wr_rebase;
   logic                                rebase_ok;
   logic                                stage_bad;
+  logic                                stage_fields_bad;
+  logic                                stage_format_bad;
+  logic      [                   19:0] stage_row_bytes;
 
   // Event and cause updates
   logic      [              Rings-1:0] done_level;
@@ -222,9 +228,20 @@ module ion_ctrl_regs
   assign rebase_ok = !ctrl_q[wr_ring][CtrlEnable] && ring_idle_i[wr_ring];
 
   // Check the staging registers
-  assign stage_bad = stage_desc_valid_q && ((stage_dim_q[3:0] != '0) || (stage_dim_q < DimMin) ||
+  // Build S has no Q8 tables, so it refuses the format bit whether or not the valid bit is set.
+  if (Cfg.quant) begin : gen_q8_stage
+    assign stage_row_bytes  = stage_q8_q ? ({11'b0, stage_dim_q} + Q8MetaStride) :
+        {10'b0, stage_dim_q, 1'b0};
+    assign stage_format_bad = 1'b0;
+  end else begin : gen_bf16_stage
+    assign stage_row_bytes  = {10'b0, stage_dim_q, 1'b0};
+    assign stage_format_bad = stage_q8_q;
+  end
+
+  assign stage_fields_bad = (stage_dim_q[3:0] != '0) || (stage_dim_q < DimMin) ||
       (stage_dim_q > DimMax) || (stage_base_q[4:0] != '0) || (stage_stride_q[4:0] != '0) ||
-      (stage_stride_q < {10'b0, stage_dim_q, 1'b0}));
+      (stage_stride_q < stage_row_bytes);
+  assign stage_bad = (stage_desc_valid_q && stage_fields_bad) || stage_format_bad;
 
   // Port state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,6 +310,7 @@ module ion_ctrl_regs
       stage_stride_q     <= '0;
       stage_dim_q        <= '0;
       stage_desc_valid_q <= 1'b0;
+      stage_q8_q         <= 1'b0;
       table_select_q     <= '0;
       stage_valid_q      <= 1'b0;
       commit_valid_q     <= 1'b0;
@@ -312,7 +330,7 @@ module ion_ctrl_regs
           RegCommitMaskHi: begin
             commit_mask_q[63:32] <= merge_bytes(commit_mask_q[63:32], w_data_q, wr_bit_mask);
           end
-          RegCommit: commit_valid_q <= 1'b1;
+          RegCommit:     commit_valid_q <= 1'b1;
           RegStageTable: begin
             stage_table_q <= TableWidth'(merge_bytes(32'(stage_table_q), w_data_q, wr_bit_mask));
           end
@@ -323,21 +341,24 @@ module ion_ctrl_regs
             stage_base_q[AddrWidth-1:32] <=
                 16'(merge_bytes(32'(stage_base_q[AddrWidth-1:32]), w_data_q, wr_bit_mask));
           end
-          RegStageRows: stage_rows_q <= merge_bytes(stage_rows_q, w_data_q, wr_bit_mask);
+          RegStageRows:  stage_rows_q <= merge_bytes(stage_rows_q, w_data_q, wr_bit_mask);
           RegStageStride: begin
             stage_stride_q <= 20'(merge_bytes(32'(stage_stride_q), w_data_q, wr_bit_mask));
           end
           RegStageDim: begin
             if (w_strb_q[0]) stage_dim_q[7:0] <= w_data_q[7:0];
             if (w_strb_q[1]) stage_dim_q[8] <= w_data_q[8];
-            if (w_strb_q[2]) stage_desc_valid_q <= w_data_q[16];
+            if (w_strb_q[2]) begin
+              stage_desc_valid_q <= w_data_q[16];
+              stage_q8_q         <= w_data_q[20];
+            end
           end
           RegStageWrite: stage_valid_q <= !stage_bad;
           RegTableSelect: begin
             table_select_q <= TableWidth'(merge_bytes(32'(table_select_q), w_data_q, wr_bit_mask));
           end
-          RegEventPop: event_pop_q <= 1'b1;
-          default: ;
+          RegEventPop:   event_pop_q <= 1'b1;
+          default:       ;
         endcase
       end
     end
@@ -348,6 +369,7 @@ module ion_ctrl_regs
   assign stage_o.table_id      = stage_table_q;
   assign stage_o.desc.reserved = '0;
   assign stage_o.desc.valid    = stage_desc_valid_q;
+  assign stage_o.desc.q8       = Cfg.quant && stage_q8_q;
   assign stage_o.desc.dim      = stage_dim_q;
   assign stage_o.desc.stride   = stage_stride_q;
   assign stage_o.desc.rows     = stage_rows_q;
@@ -542,9 +564,11 @@ module ion_ctrl_regs
       RegStageBaseHi: rd_global_data = 32'(stage_base_q[AddrWidth-1:32]);
       RegStageRows: rd_global_data = stage_rows_q;
       RegStageStride: rd_global_data = 32'(stage_stride_q);
-      RegStageDim: rd_global_data = {15'b0, stage_desc_valid_q, 7'b0, stage_dim_q};
+      RegStageDim: begin
+        rd_global_data = {11'b0, stage_q8_q, 3'b0, stage_desc_valid_q, 7'b0, stage_dim_q};
+      end
       RegTableSelect: rd_global_data = 32'(table_select_q);
-      RegTableState: rd_global_data = {14'b0, tbl_valid_i, tbl_gen_i};
+      RegTableState: rd_global_data = {13'b0, Cfg.quant && tbl_q8_i, tbl_valid_i, tbl_gen_i};
       RegEventCount: rd_global_data = 32'(event_count_i);
       RegEventHead: begin
         rd_global_data = {event_valid_i, 1'b0, event_i.table_id, 8'b0, event_i.gen};

@@ -65,6 +65,7 @@ module ion_top
   logic [TableWidth-1:0]       tbl_sel;
   logic [GenWidth-1:0]         tbl_gen;
   logic [1:0]                  tbl_valid;
+  logic                        tbl_q8;
   logic                        event_valid;
   ion_event_t                  event_head;
   logic [$clog2(EventDepth+1)-1:0] event_count;
@@ -137,6 +138,7 @@ module ion_top
     .tbl_sel_o        (tbl_sel),
     .tbl_gen_i        (tbl_gen),
     .tbl_valid_i      (tbl_valid),
+    .tbl_q8_i         (tbl_q8),
     .event_valid_i    (event_valid),
     .event_i          (event_head),
     .event_count_i    (event_count),
@@ -176,6 +178,7 @@ module ion_top
     .tbl_sel_i         (tbl_sel),
     .tbl_gen_o         (tbl_gen),
     .tbl_valid_o       (tbl_valid),
+    .tbl_q8_o          (tbl_q8),
     .event_valid_o     (event_valid),
     .event_o           (event_head),
     .event_count_o     (event_count),

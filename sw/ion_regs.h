@@ -46,8 +46,9 @@
 #define ION_RING_CTRL                0x24u
 #define ION_RING_STATUS              0x28u
 
-/* Reset values */
+/* Reset values, CAPS of build S and of build Q */
 #define ION_CAPS_RESET               0x00104008u
+#define ION_CAPS_RESET_Q             0x80104008u
 #define ION_STATUS_RESET             0x00000004u
 #define ION_RING_WEIGHT_RESET        0x00000001u
 #define ION_RING_STATUS_RESET        0x00000001u
@@ -99,6 +100,7 @@
 #define ION_STAGE_DIM_SHIFT          0
 #define ION_STAGE_DIM_MASK           0x000001FFu
 #define ION_STAGE_DIM_VALID          0x00010000u
+#define ION_STAGE_DIM_Q8             0x00100000u
 
 /* TABLE_SELECT and TABLE_STATE */
 #define ION_TABLE_SELECT_MASK        0x0000003Fu
@@ -106,6 +108,7 @@
 #define ION_TABLE_STATE_GEN_MASK     0x0000FFFFu
 #define ION_TABLE_STATE_ACTIVE       0x00010000u
 #define ION_TABLE_STATE_STAGED       0x00020000u
+#define ION_TABLE_STATE_Q8           0x00040000u
 
 /* Retire events */
 #define ION_EVENT_COUNT_MASK         0x0000007Fu

@@ -60,6 +60,7 @@ static const struct header_const header_consts[] = {
   {"ION_RING_CTRL", ION_RING_CTRL},
   {"ION_RING_STATUS", ION_RING_STATUS},
   {"ION_CAPS_RESET", ION_CAPS_RESET},
+  {"ION_CAPS_RESET_Q", ION_CAPS_RESET_Q},
   {"ION_STATUS_RESET", ION_STATUS_RESET},
   {"ION_RING_WEIGHT_RESET", ION_RING_WEIGHT_RESET},
   {"ION_RING_STATUS_RESET", ION_RING_STATUS_RESET},
@@ -96,10 +97,12 @@ static const struct header_const header_consts[] = {
   {"ION_STAGE_STRIDE_MASK", ION_STAGE_STRIDE_MASK},
   {"ION_STAGE_DIM_MASK", ION_STAGE_DIM_MASK},
   {"ION_STAGE_DIM_VALID", ION_STAGE_DIM_VALID},
+  {"ION_STAGE_DIM_Q8", ION_STAGE_DIM_Q8},
   {"ION_TABLE_SELECT_MASK", ION_TABLE_SELECT_MASK},
   {"ION_TABLE_STATE_GEN_MASK", ION_TABLE_STATE_GEN_MASK},
   {"ION_TABLE_STATE_ACTIVE", ION_TABLE_STATE_ACTIVE},
   {"ION_TABLE_STATE_STAGED", ION_TABLE_STATE_STAGED},
+  {"ION_TABLE_STATE_Q8", ION_TABLE_STATE_Q8},
   {"ION_EVENT_COUNT_MASK", ION_EVENT_COUNT_MASK},
   {"ION_EVENT_HEAD_VALID", ION_EVENT_HEAD_VALID},
   {"ION_EVENT_HEAD_TABLE_SHIFT", ION_EVENT_HEAD_TABLE_SHIFT},
@@ -232,6 +235,26 @@ int doc_reg(const char *name, int *address, int *access, int *reset) {
       *address = (int)strtol(row->cell[0], NULL, 16);
       *access = access_code(row->cell[2]);
       *reset = (int)strtoll(row->cell[3], NULL, 0);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Find the reset value that a register row gives for one build, as in "0x1 (S), 0x2 (Q)" */
+int doc_reset_tagged(const char *name, const char *build, int *reset) {
+  char tag[16];
+  snprintf(tag, sizeof tag, "(%s)", build);
+  for (int index = 0; index < doc_row_count; index++) {
+    struct doc_row *row = &doc_rows[index];
+    if (row->cells >= 5 && strcmp(row->cell[1], name) == 0 && strncmp(row->cell[0], "0x", 2) == 0) {
+      char *at = strstr(row->cell[3], tag);
+      char *number;
+      if (!at) return 0;
+      number = at;
+      while (number > row->cell[3] && number[-1] == ' ') number--;
+      while (number > row->cell[3] && number[-1] != ' ' && number[-1] != ',') number--;
+      *reset = (int)strtoll(number, NULL, 0);
       return 1;
     }
   }

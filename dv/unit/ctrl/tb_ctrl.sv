@@ -25,7 +25,9 @@ module tb_ctrl;
 
   always #5 clk = ~clk;
 
-  ion_ctrl u_dut (
+  ion_ctrl #(
+      .Cfg(TbCfg)
+  ) u_dut (
       .clk               (clk),
       .rst_n             (bus.rst_n),
       .reg_req_i         (bus.reg_req),
@@ -46,6 +48,7 @@ module tb_ctrl;
       .tbl_sel_o         (bus.tbl_sel),
       .tbl_gen_i         (bus.tbl_gen),
       .tbl_valid_i       (bus.tbl_valid),
+      .tbl_q8_i          (bus.tbl_q8),
       .event_valid_i     (bus.event_valid),
       .event_i           (bus.event_head),
       .event_count_i     (bus.event_count),
@@ -156,6 +159,20 @@ module tb_ctrl;
     return RegRingBase + 16'(ring) * RegRingStride + 16'(offset);
   endfunction
 
+  // Reset value of a register in the build under test
+  // The specification lists a register whose reset differs by build as "S value (S), Q value (Q)".
+  function automatic bit [31:0] build_reset(input string name, input int doc_reset);
+    int build_value;
+    if (BuildQ && name == "CAPS") begin
+      if (!doc_reset_tagged(name, "Q", build_value)) begin
+        tb_log::fail("the specification gives no build Q reset value of CAPS");
+        return 32'(doc_reset) | (32'd1 << CapsQuantBit);
+      end
+      return 32'(build_value);
+    end
+    return 32'(doc_reset);
+  endfunction
+
   // Close a test with its verdict
   task automatic finish_test(input string name, input int unsigned errors_before);
     if (tb_log::errors == errors_before) begin
@@ -264,6 +281,7 @@ module tb_ctrl;
       vm.active[table_id].rows   = $urandom;
       vm.active[table_id].stride = 20'($urandom) & ~20'h1F;
       vm.active[table_id].reserved = '0;
+      vm.active[table_id].q8 = 1'($urandom);
       vm.gen[table_id] = 16'($urandom);
     end
   endfunction
@@ -353,7 +371,9 @@ module tb_ctrl;
       host.read(RegCaps, data, resp);
       host.write(RegStageRows, 32'h1234_5678, 4'hF, write_resp);
     join
-    if (data !== 32'h0010_4008) tb_log::fail($sformatf("CAPS 0x%h after reset", data));
+    if (data !== (32'h0010_4008 | (32'(BuildQ) << CapsQuantBit))) begin
+      tb_log::fail($sformatf("CAPS 0x%h after reset", data));
+    end
     expect_reg(RegStageRows, 32'h1234_5678, "STAGE_ROWS written at release");
     finish_test("reset_access", errors);
   endtask
@@ -386,7 +406,7 @@ module tb_ctrl;
         '{"STAGE_BASE_HI", RegStageBaseHi, "ION_REG_STAGE_BASE_HI", 32'hFFFF},
         '{"STAGE_ROWS", RegStageRows, "ION_REG_STAGE_ROWS", 32'hFFFF_FFFF},
         '{"STAGE_STRIDE", RegStageStride, "ION_REG_STAGE_STRIDE", 32'hF_FFFF},
-        '{"STAGE_DIM", RegStageDim, "ION_REG_STAGE_DIM", 32'h1_01FF},
+        '{"STAGE_DIM", RegStageDim, "ION_REG_STAGE_DIM", 32'h11_01FF},
         '{"STAGE_WRITE", RegStageWrite, "ION_REG_STAGE_WRITE", 32'h0},
         '{"TABLE_SELECT", RegTableSelect, "ION_REG_TABLE_SELECT", 32'h3F},
         '{"TABLE_STATE", RegTableState, "ION_REG_TABLE_STATE", 32'h0},
@@ -420,6 +440,7 @@ module tb_ctrl;
     bit [31:0] mask;
     bit [31:0] want;
     void'(doc_reg(name, doc_addr, access, reset));
+    reset = int'(build_reset(name, reset));
     expect_reg(addr, 32'(reset), {name, " reset value"});
     if (access inside {AccRw}) begin
       for (int round = 0; round < 3; round++) begin
@@ -719,6 +740,51 @@ module tb_ctrl;
       end
       checked++;
     end
+    // Format fields and the CAPS reset of build Q
+    if (header_value(
+            "ION_STAGE_DIM_Q8"
+        ) != (longint'(1) << StageDimQ8Bit) || header_value(
+            "ION_TABLE_STATE_Q8"
+        ) != (longint'(1) << TableStateQ8Bit) || header_value(
+            "ION_CAPS_QUANT"
+        ) != (longint'(1) << CapsQuantBit)) begin
+      tb_log::fail($sformatf(
+                   "format fields in the header: STAGE_DIM 0x%h, TABLE_STATE 0x%h, CAPS 0x%h",
+                   header_value(
+                       "ION_STAGE_DIM_Q8"
+                   ),
+                   header_value(
+                       "ION_TABLE_STATE_Q8"
+                   ),
+                   header_value(
+                       "ION_CAPS_QUANT"
+                   )
+                   ));
+    end
+    checked += 3;
+    if (header_value(
+            "ION_CAPS_RESET_Q"
+        ) != (header_value(
+            "ION_CAPS_RESET"
+        ) | header_value(
+            "ION_CAPS_QUANT"
+        ))) begin
+      tb_log::fail("ION_CAPS_RESET_Q is not the build S value with the build Q bit");
+    end
+    if (doc_reset_tagged("CAPS", "Q", value)) begin
+      if (header_value("ION_CAPS_RESET_Q") != longint'(unsigned'(value))) begin
+        tb_log::fail($sformatf(
+                     "CAPS reset of build Q: specification 0x%h, header 0x%h",
+                     value,
+                     header_value(
+                         "ION_CAPS_RESET_Q"
+                     )
+                     ));
+      end
+      checked++;
+    end else if (BuildQ) begin
+      tb_log::fail("the specification gives no build Q reset value of CAPS");
+    end
     if (header_value(
             "ION_MODE_WEIGHTED"
         ) != longint'(ModeWeighted) || header_value(
@@ -752,6 +818,7 @@ module tb_ctrl;
         table_id: 6'd5,
         desc: '{
             reserved: '0,
+            q8: 1'b0,
             valid: 1'b1,
             dim: 9'd128,
             stride: 20'd288,
@@ -873,6 +940,135 @@ module tb_ctrl;
     model.error = '0;
     check_state("version_commands");
     finish_test("version_commands", errors);
+  endtask
+
+  // Whether a staging write is refused as malformed, from the register rules of each build
+  function automatic bit stage_malformed(input bit valid, input bit q8, input int dim,
+                                         input bit [47:0] base, input int stride);
+    int row_bytes = q8 ? dim + ScaleBiasBytes : 2 * dim;
+    if (!BuildQ && q8) return 1'b1;
+    if (!valid) return 1'b0;
+    return (dim % 16 != 0) || (dim < 64) || (dim > 256) || (base % 32 != 0) ||
+        (stride % 32 != 0) || (stride < row_bytes);
+  endfunction
+
+  // Stage one descriptor and compare the outcome with the rules
+  task automatic stage_once(input bit valid, input bit q8, input int dim, input bit [47:0] base,
+                            input int stride, inout int accepted, inout int refused);
+    ion_stage_t        want;
+    bit                malformed = stage_malformed(valid, q8, dim, base, stride);
+    int                stages;
+    bit         [31:0] dim_word = {11'b0, q8, 3'b0, valid, 7'b0, 9'(dim)};
+    write_reg(RegStageTable, 32'd12);
+    write_reg(RegStageBaseLo, base[31:0]);
+    write_reg(RegStageBaseHi, 32'(base[47:32]));
+    write_reg(RegStageStride, 32'(stride));
+    write_reg(RegStageDim, dim_word);
+    expect_reg(RegStageDim, dim_word, "STAGE_DIM before a staging write");
+    stages = vm.stages.size();
+    write_reg(RegStageWrite, 32'h0);
+    repeat (3) @(posedge clk);
+    want = '{
+        table_id: 6'd12,
+        desc: '{
+            reserved: '0,
+            q8: BuildQ && q8,
+            valid: valid,
+            dim: 9'(dim),
+            stride: 20'(stride),
+            rows: 32'd777,
+            base: base
+        }
+    };
+    if (malformed) begin
+      refused++;
+      model.error[1]  = 1'b1;
+      model.cause[25] = 1'b1;
+      if (vm.stages.size() != stages) begin
+        tb_log::fail($sformatf(
+                     "staging write valid %b Q8 %b D %0d stride %0d base 0x%h sent, expected refused",
+                     valid,
+                     q8,
+                     dim,
+                     stride,
+                     base
+                     ));
+      end
+      expect_reg(RegError, 32'h2, "ERROR after a refused staging write");
+      write_reg(RegError, 32'h2);
+      write_reg(RegIrqCause, 32'h0200_0000);
+    end else begin
+      accepted++;
+      if (vm.stages.size() != stages + 1 || vm.stages[$] !== want) begin
+        tb_log::fail($sformatf(
+                     "staging write valid %b Q8 %b D %0d stride %0d base 0x%h not sent as staged",
+                     valid,
+                     q8,
+                     dim,
+                     stride,
+                     base
+                     ));
+      end
+      expect_reg(RegError, 32'h0, "ERROR after an accepted staging write");
+    end
+  endtask
+
+  // Format bit, staging refusals of each build, the active format and the build bit
+  task automatic test_format();
+    int unsigned        errors = tb_log::errors;
+    int                 accepted = 0;
+    int                 refused = 0;
+    int                 limit;
+    bit          [31:0] data;
+    $display(
+        "[tb_ctrl] test format: build %s, STAGE_DIM[20], staging rules, TABLE_STATE[18], CAPS[31]",
+        BuildQ ? "Q" : "S");
+
+    read_reg(RegCaps, data);
+    if (data[CapsQuantBit] !== BuildQ)
+      tb_log::fail($sformatf("CAPS 0x%h in build %s", data, BuildQ ? "Q" : "S"));
+    write_reg(RegStageRows, 32'd777);
+
+    // Every dimension and both formats at the stride limit, one row above and one below
+    for (int dim = 48; dim <= 272; dim += 8) begin
+      for (int format = 0; format < 2; format++) begin
+        limit = (format == 1) ? dim + ScaleBiasBytes : 2 * dim;
+        limit = (limit + 31) / 32 * 32;
+        for (int valid = 0; valid < 2; valid++) begin
+          stage_once(1'(valid), 1'(format), dim, 48'h0012_3456_7800, limit, accepted, refused);
+          stage_once(1'(valid), 1'(format), dim, 48'h0012_3456_7800, limit - 32, accepted, refused);
+        end
+        stage_once(1'b1, 1'(format), dim, 48'h0012_3456_7800, limit + 32, accepted, refused);
+        stage_once(1'b1, 1'(format), dim, 48'h0012_3456_7800, limit + 16, accepted, refused);
+        stage_once(1'b1, 1'(format), dim, 48'h0012_3456_7808, limit, accepted, refused);
+      end
+    end
+
+    // A Q8 stride that only a Q8 row fits
+    stage_once(1'b1, 1'b1, 96, 48'h0000_0000_1000, 128, accepted, refused);
+    stage_once(1'b1, 1'b0, 96, 48'h0000_0000_1000, 128, accepted, refused);
+    $display("[tb_ctrl] format: %0d staging writes accepted, %0d refused", accepted, refused);
+    if (accepted == 0 || refused == 0) tb_log::fail("staging rules left a side untried");
+
+    // Format of the active descriptor
+    vm.gen[9]          = 16'h0055;
+    vm.active[9].valid = 1'b1;
+    vm.active[9].q8    = 1'b1;
+    vm.staged_valid[9] = 1'b0;
+    write_reg(RegTableSelect, 32'd9);
+    expect_reg(RegTableState, 32'h0001_0055 | (32'(BuildQ) << TableStateQ8Bit),
+               "TABLE_STATE of a Q8 table");
+    vm.active[9].q8 = 1'b0;
+    expect_reg(RegTableState, 32'h0001_0055, "TABLE_STATE of a bf16 table");
+    write_reg(RegTableSelect, 32'd0);
+    write_reg(RegStageDim, 32'h0);
+
+    write_reg(RegIrqCause, 32'hFFFF_FFFF);
+    write_reg(RegError, 32'hF);
+    model.cause = '0;
+    model.error = '0;
+    check_state("format");
+    finish_test("format", errors);
   endtask
 
   // Expected ring order of weighted round robin, one entry per descriptor
@@ -1290,6 +1486,7 @@ module tb_ctrl;
     test_registers();
     test_header();
     test_version_commands();
+    test_format();
     test_round_robin();
     test_ring_control();
     test_desc_error();
@@ -1301,6 +1498,10 @@ module tb_ctrl;
     $display("[tb_ctrl] %0d jobs checked, %0d drain interrupts checked", model.checked_jobs,
              irq_checks);
     if (model.checked_jobs < 500) tb_log::fail("too few jobs checked");
+    $display("[tb_ctrl] build %s: %0d jobs admitted on Q8 table versions", BuildQ ? "Q" : "S",
+             model.q8_jobs);
+    if (BuildQ && model.q8_jobs == 0) tb_log::fail("no job admitted on a Q8 table in build Q");
+    if (!BuildQ && model.q8_jobs != 0) tb_log::fail("job admitted with the Q8 format in build S");
     if (tb_log::errors != 0 && failed == 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

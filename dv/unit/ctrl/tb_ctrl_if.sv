@@ -24,6 +24,7 @@ interface tb_ctrl_if (
   logic          [          TableWidth-1:0] tbl_sel;
   logic          [            GenWidth-1:0] tbl_gen;
   logic          [                     1:0] tbl_valid;
+  logic                                     tbl_q8;
   logic                                     event_valid;
   ion_event_t                               event_head;
   logic          [$clog2(EventDepth+1)-1:0] event_count;

@@ -21,7 +21,27 @@ package tb_ctrl_pkg;
     output int base,
     output int stride
   );
+  import "DPI-C" function int doc_reset_tagged(
+    input string name,
+    input string build,
+    output int reset
+  );
   import "DPI-C" function longint header_value(input string name);
+
+  // Build under test
+`ifdef ION_BUILD_Q
+  localparam bit BuildQ = 1'b1;
+  localparam ion_cfg_t TbCfg = IonCfgQ;
+`else
+  localparam bit BuildQ = 1'b0;
+  localparam ion_cfg_t TbCfg = IonCfgS;
+`endif
+
+  // Format fields of the build Q contract
+  localparam int unsigned StageDimQ8Bit = 20;
+  localparam int unsigned TableStateQ8Bit = 18;
+  localparam int unsigned CapsQuantBit = 31;
+  localparam int unsigned ScaleBiasBytes = 8;
 
   typedef enum int {
     AccNone = 0,
@@ -318,6 +338,7 @@ package tb_ctrl_pkg;
 
     function new(virtual tb_ctrl_if vif);
       this.vif = vif;
+      foreach (active[table_id]) active[table_id] = '0;
       flush();
     endfunction
 
@@ -344,6 +365,7 @@ package tb_ctrl_pkg;
       vif.commit_pending = commit_pending;
       vif.tbl_gen        = gen[vif.tbl_sel];
       vif.tbl_valid      = {staged_valid[vif.tbl_sel], active[vif.tbl_sel].valid};
+      vif.tbl_q8         = active[vif.tbl_sel].q8;
       vif.event_valid    = (events.size() != 0);
       vif.event_head     = (events.size() != 0) ? events[0] : '0;
       vif.event_count    = 7'(events.size());
@@ -502,6 +524,7 @@ package tb_ctrl_pkg;
     bit                               busy          [ NumJobs];
     int unsigned                      admitted;
     int unsigned                      checked_jobs;
+    int unsigned                      q8_jobs;
 
     function new(virtual tb_ctrl_if vif);
       this.vif = vif;
@@ -826,6 +849,7 @@ package tb_ctrl_pkg;
       expected[slot].tbl_base   = desc.base;
       expected[slot].tbl_rows   = desc.rows;
       expected[slot].tbl_stride = desc.stride;
+      expected[slot].tbl_q8     = BuildQ && desc.q8;
       expected[slot].row_beats  = desc.dim[8:4];
       if (hold && !desc.valid) begin
         expected[slot].status.invalid_table = 1'b1;
@@ -861,6 +885,7 @@ package tb_ctrl_pkg;
       end
       expected[slot] = job;
       admitted++;
+      if (job.tbl_q8) q8_jobs++;
     endfunction
 
     function void on_cpl(int slot, bit err);
