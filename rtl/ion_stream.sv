@@ -92,6 +92,7 @@ module ion_stream
     job.tbl_base = admit.job.tbl_base;
     job.tbl_rows = admit.job.tbl_rows;
     job.tbl_stride = admit.job.tbl_stride;
+    job.tbl_q8 = Cfg.quant && admit.job.tbl_q8;
     job.row_beats = admit.job.row_beats;
 
     // Round each span up to whole beats
@@ -277,7 +278,8 @@ module ion_stream
 
   // Offsets check and row walk
   ion_stream_walk #(
-      .MaxRows(Cfg.max_bag_rows)
+      .MaxRows(Cfg.max_bag_rows),
+      .Quant  (Cfg.quant)
   ) u_walk (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -294,7 +296,9 @@ module ion_stream
   );
 
   // Row addresses and request queue
-  ion_stream_addr u_addr (
+  ion_stream_addr #(
+      .Quant(Cfg.quant)
+  ) u_addr (
       .clk         (clk),
       .rst_n       (rst_n),
       .item_valid_i(item_valid),

@@ -3,7 +3,9 @@
 module ion_stream_addr
   import ion_pkg::*;
   import ion_stream_pkg::*;
-(
+#(
+    parameter bit Quant = 1'b0
+) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             item_valid_i,
@@ -32,6 +34,7 @@ module ion_stream_addr
   typedef logic [QueueWidth-1:0] queue_ptr_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
   typedef logic [PageBeatWidth:0] page_room_t;
+  typedef logic [BeatCountWidth-1:0] beat_count_t;
 
   // Stage 1: captured item
   logic                   s1_valid;
@@ -61,6 +64,7 @@ module ion_stream_addr
   ion_tok_t               s4_tok;
   logic                   s4_skip;
   addr_t                  s4_addr;
+  beat_count_t            read_beats;
   page_room_t             page_room;
   logic                   split;
   ion_row_req_t           part_first;
@@ -103,6 +107,7 @@ module ion_stream_addr
     s1_tok.kind      = s1.kind;
     s1_tok.job       = s1.job;
     s1_tok.mode      = s1.mode;
+    s1_tok.q8        = Quant && s1.q8 && (s1.kind == TokRow);
     s1_tok.row_beats = s1.row_beats;
     s1_tok.partial   = s1.partial;
     s1_tok.first     = s1.first;
@@ -283,9 +288,29 @@ module ion_stream_addr
     end
   end
 
+  // Count the beats of the row read
+  // A Q8 row holds its codes, scale and bias in (G >> 1) + 1 beats, where G = row_beats. The
+  // count is registered beside the address so that the page split starts from flops.
+  if (Quant) begin : gen_q8_beats
+    beat_count_t s4_read_beats;
+
+    always_ff @(posedge clk) begin
+      if (s3_valid) begin
+        s4_read_beats <= s3_tok.q8 ? (beat_count_t'(s3_tok.row_beats >> 1) + beat_count_t'(1)) :
+            beat_count_t'(s3_tok.row_beats);
+      end
+    end
+
+    assign read_beats = s4_read_beats;
+  end else begin : gen_bf16_beats
+    assign read_beats = beat_count_t'(s4_tok.row_beats);
+  end
+
   // Split a row at a 4 KB page
+  // Both parts enter the queue in one cycle and an abort acts only ahead of this pipeline, so
+  // the second read of a split row is never dropped.
   assign page_room = page_room_t'(PageBeats) - page_room_t'(s4_addr[11:BeatShift]);
-  assign split = (s4_tok.kind == TokRow) && (page_room_t'(s4_tok.row_beats) > page_room);
+  assign split = (s4_tok.kind == TokRow) && (page_room_t'(read_beats) > page_room);
 
   always_comb begin
     part_first      = '0;
@@ -294,10 +319,10 @@ module ion_stream_addr
     part_second.tok = s4_tok;
     if (s4_tok.kind == TokRow) begin
       part_first.addr  = s4_addr;
-      part_first.beats = split ? BeatCountWidth'(page_room) : BeatCountWidth'(s4_tok.row_beats);
+      part_first.beats = split ? beat_count_t'(page_room) : read_beats;
     end
     part_second.addr = {s4_addr[AddrWidth-1:12] + (AddrWidth - 12)'(1), 12'h000};
-    part_second.beats = BeatCountWidth'(s4_tok.row_beats) - BeatCountWidth'(page_room);
+    part_second.beats = read_beats - beat_count_t'(page_room);
     part_second.tok.beat_base = RowBeatWidth'(page_room);
   end
 
@@ -369,5 +394,49 @@ module ion_stream_addr
     push_first |-> (s4_tok.kind != TokRow) ||
         ((32'(s4_addr[11:BeatShift]) + 32'(part_first.beats)) <= PageBeats))
   else $error("ion_stream_addr: row part crosses a page");
+
+`ifndef SYNTHESIS
+  // Follow each first read of a split row to its second read
+  function automatic beat_count_t row_read_beats(input logic q8, input logic [4:0] groups);
+    return q8 ? (beat_count_t'(groups >> 1) + beat_count_t'(1)) : beat_count_t'(groups);
+  endfunction
+
+  beat_count_t  req_read_beats;
+  logic         req_first_part;
+  logic         second_owed_q;
+  ion_row_req_t first_part_q;
+  ion_row_req_t second_want;
+
+  assign req_read_beats = row_read_beats(req_o.tok.q8, req_o.tok.row_beats);
+  assign req_first_part = (req_o.tok.kind == TokRow) && (req_o.tok.beat_base == '0) &&
+      (req_o.beats < req_read_beats);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_owed_q <= 1'b0;
+      first_part_q  <= '0;
+    end else if (pop) begin
+      second_owed_q <= req_first_part;
+      first_part_q  <= req_o;
+    end
+  end
+
+  always_comb begin
+    second_want = first_part_q;
+    second_want.addr = {first_part_q.addr[AddrWidth-1:12] + (AddrWidth - 12)'(1), 12'h000};
+    second_want.beats = row_read_beats(first_part_q.tok.q8, first_part_q.tok.row_beats) -
+        first_part_q.beats;
+    second_want.tok.beat_base = RowBeatWidth'(first_part_q.beats);
+  end
+
+  ion_stream_addr_split_second_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) second_owed_q |-> req_valid_o)
+  else $error("ion_stream_addr: second read of a split row missing behind its first");
+
+  ion_stream_addr_split_second_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    second_owed_q && pop |-> (req_o == second_want))
+  else $error("ion_stream_addr: request after the first read of a split row is not its second");
+`endif
 
 endmodule

@@ -67,6 +67,7 @@ package ion_stream_pkg;
     logic [AddrWidth-1:0] tbl_base;
     logic [31:0]          tbl_rows;
     logic [19:0]          tbl_stride;
+    logic                 tbl_q8;
     logic [4:0]           row_beats;
   } ion_stream_job_t;
 
@@ -94,6 +95,7 @@ package ion_stream_pkg;
     ion_tok_kind_e           kind;
     logic [JobWidth-1:0]     job;
     ion_mode_e               mode;
+    logic                    q8;
     logic [4:0]              row_beats;
     logic [PartialWidth-1:0] partial;
     logic                    first;

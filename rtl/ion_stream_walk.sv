@@ -4,7 +4,8 @@ module ion_stream_walk
   import ion_pkg::*;
   import ion_stream_pkg::*;
 #(
-    parameter int unsigned MaxRows = MaxBagRows
+    parameter int unsigned MaxRows = MaxBagRows,
+    parameter bit          Quant   = 1'b0
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -64,6 +65,7 @@ module ion_stream_walk
   logic          [             31:0] job_tbl_rows;
   logic          [             19:0] job_tbl_stride;
   logic          [              4:0] job_row_beats;
+  logic                              job_q8;
   logic          [     NumRings-1:0] abort_seen;
   logic                              abort_now;
 
@@ -157,6 +159,19 @@ module ion_stream_walk
       job_tbl_stride  <= job_i.tbl_stride;
       job_row_beats   <= job_i.row_beats;
     end
+  end
+
+  // Load the row format where the build has Q8 tables
+  if (Quant) begin : gen_q8_job
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_q8 <= 1'b0;
+      end else if ((walk_state == WalkLoad) && job_valid_i) begin
+        job_q8 <= job_i.tbl_q8;
+      end
+    end
+  end else begin : gen_bf16_job
+    assign job_q8 = 1'b0;
   end
 
   // Read one offset per cycle while the bag queue has room
@@ -303,6 +318,7 @@ module ion_stream_walk
     item_o.kind       = TokRow;
     item_o.job        = job_slot;
     item_o.mode       = job_mode;
+    item_o.q8         = job_q8;
     item_o.row_beats  = job_row_beats;
     item_o.bag        = bag;
     item_o.index      = head_index;

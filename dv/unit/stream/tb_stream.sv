@@ -18,6 +18,20 @@ package tb_stream_pkg;
   localparam bit [15:0] StMetaErr = 16'h0010;
   localparam bit [15:0] StAborted = 16'h0080;
 
+  // Build under test: Q reads Q8 rows, S reads every table as bf16
+`ifdef ION_BUILD_Q
+  localparam bit BuildQ = 1'b1;
+  localparam ion_cfg_t TbCfg = IonCfgQ;
+`else
+  localparam bit BuildQ = 1'b0;
+  localparam ion_cfg_t TbCfg = IonCfgS;
+`endif
+
+  // Beats of one row read: G = D / 16 for bf16, (G >> 1) + 1 for Q8 (codes, scale and bias)
+  function automatic int unsigned read_beats(bit q8, int unsigned groups);
+    return q8 ? (groups >> 1) + 1 : groups;
+  endfunction
+
   // Sparse metadata memory with per-beat responses
   class tb_memory;
     bit [DataWidth-1:0] data   [beat_t];
@@ -139,6 +153,8 @@ package tb_stream_pkg;
     static function void add_row(tb_job job, bit [31:0] bag, int unsigned row, bit [31:0] index,
                                  bit [15:0] weight);
       ion_job_t            desc = job.admit.job;
+      bit                  q8 = BuildQ && desc.tbl_q8;
+      int unsigned         beats = read_beats(q8, desc.row_beats);
       bit           [63:0] full;
       addr_t               address;
       int unsigned         page_beat;
@@ -149,21 +165,22 @@ package tb_stream_pkg;
       item.tok.kind = TokRow;
       item.tok.job = job.admit.slot;
       item.tok.mode = desc.mode;
+      item.tok.q8 = q8;
       item.tok.row_beats = desc.row_beats;
       item.tok.partial = PartialWidth'(row % 8);
       item.tok.first = (row < 8);
       item.tok.weight = weight;
       item.tok.bag = bag;
       item.addr = address;
-      if (page_beat + desc.row_beats > 128) begin
+      if (page_beat + beats > 128) begin
         item.beats = BeatCountWidth'(128 - page_beat);
         job.expected.push_back(item);
         item.addr = {address[AddrWidth-1:12] + 36'd1, 12'h000};
-        item.beats = BeatCountWidth'(desc.row_beats - (128 - page_beat));
+        item.beats = BeatCountWidth'(beats - (128 - page_beat));
         item.tok.beat_base = RowBeatWidth'(128 - page_beat);
         job.expected.push_back(item);
       end else begin
-        item.beats = BeatCountWidth'(desc.row_beats);
+        item.beats = BeatCountWidth'(beats);
         job.expected.push_back(item);
       end
       job.rows_expected++;
@@ -290,7 +307,9 @@ module tb_stream;
   logic                        req_ready;
   ion_row_req_t                req;
 
-  ion_stream u_dut (
+  ion_stream #(
+      .Cfg(TbCfg)
+  ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .admit_valid_i  (admit_valid),
@@ -319,8 +338,8 @@ module tb_stream;
 
   // Shared state
   tb_memory        memory;
-  tb_job           to_admit         [$];
-  tb_job           pending          [$];
+  tb_job           to_admit          [ $];
+  tb_job           pending           [ $];
   tb_job           offered;
   int unsigned     errors;
   int unsigned     phase_errors;
@@ -339,12 +358,16 @@ module tb_stream;
   int unsigned     stat_too_long;
   int unsigned     stat_discards;
   int unsigned     stat_bad_offsets;
-  int unsigned     stat_meta_err    [4];
+  int unsigned     stat_meta_err     [ 4];
   int unsigned     stat_aborted;
   int unsigned     stat_took_abort;
   int unsigned     stat_page_bursts;
   int unsigned     stat_ar;
   int unsigned     stat_full_4096;
+  int unsigned     stat_q8_rows;
+  int unsigned     stat_q8_splits;
+  int unsigned     stat_q8_groups    [17];
+  int unsigned     stat_split_aborts;
   longint unsigned first_request;
   longint unsigned last_request;
   longint unsigned row_beats_taken;
@@ -393,6 +416,7 @@ module tb_stream;
     if ($isunknown(u_dut.u_walk.job_tbl_rows)) unknown.push_back("u_walk.job_tbl_rows");
     if ($isunknown(u_dut.u_walk.job_tbl_stride)) unknown.push_back("u_walk.job_tbl_stride");
     if ($isunknown(u_dut.u_walk.job_row_beats)) unknown.push_back("u_walk.job_row_beats");
+    if ($isunknown(u_dut.u_walk.job_q8)) unknown.push_back("u_walk.job_q8");
     if ($isunknown(u_dut.u_walk.check_state)) unknown.push_back("u_walk.check_state");
     if ($isunknown(u_dut.u_walk.check_bag)) unknown.push_back("u_walk.check_bag");
     if ($isunknown(u_dut.u_walk.offsets_slot)) unknown.push_back("u_walk.offsets_slot");
@@ -468,7 +492,8 @@ module tb_stream;
 
   // Build one job from a list of bag lengths
   function automatic tb_job make_job(int unsigned lengths[$], ion_mode_e mode, int unsigned dim,
-                                     int unsigned stride, int unsigned bad_pct, bit across);
+                                     int unsigned stride, int unsigned bad_pct, bit across,
+                                     bit q8 = 1'b0);
     tb_job              job = new(job_number++);
     ion_job_t           desc = '0;
     int unsigned        used = 0;
@@ -484,6 +509,7 @@ module tb_stream;
       desc.tbl_rows = 1;
     end
     desc.tbl_stride = 20'(stride);
+    desc.tbl_q8     = q8;
     desc.row_beats  = 5'(dim / 16);
 
     // Offsets count from any first value
@@ -679,7 +705,26 @@ module tb_stream;
   end
 
   // Request side: random ready, or a read channel that takes one beat per cycle
-  longint channel_owed;
+  // With stall_on_split set, the port stops right after the first read of a split row and stays
+  // stopped until the phase clears split_stalled.
+  longint       channel_owed;
+  bit           stall_on_split;
+  bit           split_stalled;
+  bit           second_due;
+  ion_row_req_t stalled_first;
+
+  int unsigned  port_read_beats;
+
+  assign port_read_beats = read_beats(req.tok.q8, req.tok.row_beats);
+
+  // The second read of a split row, from its first
+  function automatic ion_row_req_t second_part(ion_row_req_t first);
+    ion_row_req_t second = first;
+    second.addr = {first.addr[AddrWidth-1:12] + 36'd1, 12'h000};
+    second.beats = BeatCountWidth'(read_beats(first.tok.q8, first.tok.row_beats) - first.beats);
+    second.tok.beat_base = RowBeatWidth'(first.beats);
+    return second;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -695,7 +740,15 @@ module tb_stream;
       end else if (first_row != 0) begin
         idle_cycles++;
       end
-      if (channel_model) begin
+      if (stall_on_split && !split_stalled && req_valid && req_ready &&
+          req.tok.kind == TokRow && req.tok.beat_base == 0 &&
+          int'(req.beats) < port_read_beats) begin
+        split_stalled = 1'b1;
+        stalled_first = req;
+      end
+      if (split_stalled) begin
+        req_ready <= 1'b0;
+      end else if (channel_model) begin
         req_ready <= (channel_owed <= channel_slack);
       end else begin
         req_ready <= ($urandom_range(0, 99) < req_ready_pct);
@@ -843,6 +896,14 @@ module tb_stream;
           if (req.tok.beat_base != 0) begin
             stat_splits++;
           end
+          if (req.tok.q8) begin
+            stat_q8_rows++;
+            if (req.tok.beat_base != 0) begin
+              stat_q8_splits++;
+            end else if (req.tok.row_beats <= 16) begin
+              stat_q8_groups[req.tok.row_beats]++;
+            end
+          end
         end
         TokBagEnd: begin
           if (req.tok.discard) begin
@@ -864,6 +925,20 @@ module tb_stream;
           end
         end
       endcase
+      if (second_due) begin
+        second_due = 1'b0;
+        if (req != second_part(stalled_first)) begin
+          report($sformatf(
+                 "after the first read of a split row at 0x%h, got kind %s addr 0x%h beats %0d",
+                 stalled_first.addr,
+                 req.tok.kind.name(),
+                 req.addr,
+                 req.beats
+                 ));
+        end else begin
+          stat_split_aborts++;
+        end
+      end
       check_request(req);
     end
   end
@@ -924,6 +999,10 @@ module tb_stream;
     stat_page_bursts = 0;
     stat_ar = 0;
     stat_full_4096 = 0;
+    stat_q8_rows = 0;
+    stat_q8_splits = 0;
+    foreach (stat_q8_groups[groups]) stat_q8_groups[groups] = 0;
+    stat_split_aborts = 0;
     first_request = 0;
     last_request = 0;
     row_beats_taken = 0;
@@ -1187,25 +1266,31 @@ module tb_stream;
     close_phase("abort");
   endtask
 
-  task automatic phase_random(input string name, input int unsigned jobs);
+  task automatic phase_random(input string name, input int unsigned jobs,
+                              input int unsigned q8_pct = 0);
     int unsigned lengths[$];
     reset_stats();
     for (int unsigned count = 0; count < jobs; count++) begin
       int unsigned dim = random_dim();
       tb_job       job;
+      bit          q8 = (q8_pct != 0) && ($urandom_range(0, 99) < q8_pct);
       random_lengths(lengths, $urandom_range(0, 5), ($urandom_range(0, 9) == 0) ? 300 : 25, 10);
       job = make_job(
           lengths,
           random_mode(),
           dim,
-          random_stride(
+          q8 ? q8_stride(
+              dim, 1'b1
+          ) : random_stride(
               dim
           ),
           $urandom_range(
               0, 1
           ) * 5,
           $urandom_range(
-              0, 3) == 0
+              0, 3
+          ) == 0,
+          q8
       );
       if ($urandom_range(0, 19) == 0) begin
         job.admit.job.status = ion_status_t'(16'h0100);
@@ -1265,6 +1350,143 @@ module tb_stream;
     end
     channel_model = 1'b0;
     close_phase(name);
+  endtask
+
+  // Smallest Q8 stride of a dimension, or a random one above it
+  function automatic int unsigned q8_stride(int unsigned dim, bit wide);
+    int unsigned least = (dim + 8 + 31) / 32;
+    return 32 * (wide ? $urandom_range(least, least + 8) : least);
+  endfunction
+
+  // Rows of a table whose read crosses a 4 KB page
+  function automatic void crossing_rows(ref bit [31:0] rows[$], input addr_t base,
+                                        input int unsigned stride, input int unsigned beats,
+                                        input int unsigned limit);
+    rows.delete();
+    for (int unsigned row = 0; row < limit; row++) begin
+      addr_t address = base + addr_t'(row) * addr_t'(stride);
+      if (int'(address[11:5]) + beats > 128) begin
+        rows.push_back(row);
+      end
+    end
+  endfunction
+
+  // Aim a job's indices at rows that cross a page, with some others between them
+  function automatic void aim_at_pages(tb_job job, int unsigned limit);
+    ion_job_t    desc = job.admit.job;
+    int unsigned beats = read_beats(BuildQ && desc.tbl_q8, desc.row_beats);
+    bit   [31:0] rows [$];
+    crossing_rows(rows, desc.tbl_base, desc.tbl_stride, beats, limit);
+    job.admit.job.tbl_rows = limit;
+    foreach (job.indices[entry]) begin
+      job.indices[entry] = (rows.size() == 0 || entry % 4 == 3) ? $urandom_range(0, limit - 1) :
+          rows[$urandom_range(0, rows.size()-1)];
+    end
+  endfunction
+
+  // Q8 rows of every dimension: read beats, format mark, poison and page splits
+  task automatic phase_q8_dims();
+    int unsigned lengths[$];
+    reset_stats();
+    for (int unsigned dim = 64; dim <= 256; dim += 16) begin
+      for (int unsigned count = 0; count < 2; count++) begin
+        random_lengths(lengths, $urandom_range(1, 4), 30, 10);
+        queue_stored(make_job(
+                     lengths, random_mode(), dim, q8_stride(dim, count == 1), 3, count == 1, 1'b1));
+      end
+    end
+    run_phase("q8 dimensions", TimeoutCycles);
+    require(stat_rows > 0, "rows");
+    require(stat_poisoned > 0, "bags poisoned by an index");
+    if (BuildQ) begin
+      for (int unsigned groups = 4; groups <= 16; groups++) begin
+        require(stat_q8_groups[groups] > 0, $sformatf("Q8 rows of %0d dimensions", 16 * groups));
+      end
+    end else if (stat_q8_rows != 0) begin
+      report($sformatf("%0d rows marked Q8 in build S", stat_q8_rows));
+    end
+    close_phase("q8 dimensions");
+  endtask
+
+  // Q8 rows split at a 4 KB page
+  task automatic phase_q8_pages();
+    int unsigned lengths[$];
+    int unsigned dims   [9] = '{64, 80, 128, 144, 160, 176, 192, 208, 256};
+    reset_stats();
+    foreach (dims[pick]) begin
+      for (int unsigned count = 0; count < 2; count++) begin
+        tb_job job;
+        random_lengths(lengths, 2, 24, 0);
+        job = make_job(lengths, random_mode(), dims[pick], q8_stride(dims[pick], count == 1), 0, 1,
+                       1'b1);
+        job.admit.job.tbl_base = {16'($urandom), $urandom} & ~48'hFFF;
+        job.admit.job.tbl_base += 48'(32 * count * $urandom_range(0, 127));
+        aim_at_pages(job, 2000);
+        queue_stored(job);
+      end
+    end
+    run_phase("q8 pages", TimeoutCycles);
+    if (BuildQ) begin
+      require(stat_q8_splits > 50, "Q8 rows split at a page");
+    end else begin
+      require(stat_splits > 50, "rows split at a page");
+    end
+    close_phase("q8 pages");
+  endtask
+
+  // Abort a job between the two reads of a split row
+  task automatic phase_split_abort();
+    int unsigned lengths[$];
+    tb_job       victim;
+    tb_job       other;
+    reset_stats();
+    set_traffic(20, 80, 100, 0, 100);
+    lengths = '{1500, 1500, 1500};
+    victim = make_job(lengths, ModeWeighted, 176, 192, 0, 0, 1'b1);
+    victim.admit.job.ring = 6;
+    victim.admit.job.tbl_base = 48'h0000_4567_8000;
+    aim_at_pages(victim, 4000);
+    queue_stored(victim);
+    lengths = '{20, 20};
+    other = make_job(lengths, ModeSum, 128, 160, 0, 0, 1'b1);
+    other.admit.job.ring = 2;
+    queue_stored(other);
+    foreach (to_admit[index]) begin
+      to_admit[index].main_alive = 1'b1;
+    end
+    fork
+      run_phase("abort between split reads", TimeoutCycles);
+      begin
+        while (victim.rows_seen <= 200) begin
+          @(posedge clk);
+        end
+        stall_on_split = 1'b1;
+        while (!split_stalled) begin
+          @(posedge clk);
+        end
+        stall_on_split = 1'b0;
+        $display(
+            "[tb_stream] split abort: ring 6 aborted after the first read at 0x%h of %0d beats",
+            stalled_first.addr, stalled_first.beats);
+        ring_abort <= 8'h40;
+        repeat (40) @(posedge clk);
+        if (!req_valid) begin
+          report("no request waits at the port after the first read of a split row");
+        end
+        second_due    = 1'b1;
+        split_stalled = 1'b0;
+        while (pending.size() != 0 && pending[0] == victim) begin
+          @(posedge clk);
+        end
+        ring_abort <= '0;
+      end
+    join
+    require(stat_split_aborts == 1, "second read of a split row taken after the abort");
+    require(victim.took_abort, "the job stopped on the abort");
+    require(victim.rows_seen < victim.rows_expected, "the aborted job stopped early");
+    require(stat_discards >= 1, "the bag in progress was discarded");
+    require(stat_jobs_done == 2, "both jobs ended");
+    close_phase("abort between split reads");
   endtask
 
   // Reset in mid-traffic, then run clean jobs
@@ -1352,6 +1574,14 @@ module tb_stream;
     end
     set_traffic(10, 120, 80, 10, 70);
     if (run("reset")) phase_reset();
+
+    // Q8 tables, which build S reads as bf16
+    set_traffic(10, 120, 80, 10, 70);
+    if (run("q8")) phase_q8_dims();
+    if (run("q8_pages")) phase_q8_pages();
+    if (run("split_abort")) phase_split_abort();
+    set_traffic(5, 300, 70, 15, 60);
+    if (run("mixed")) phase_random("random, mixed formats", 120, 40);
 
     $display("[tb_stream] %0d errors in all", errors);
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,0 +1,2 @@
++define+ION_BUILD_Q
+-f dv/unit/stream/files.f
