@@ -30,9 +30,16 @@ $(VENV)/.installed:
 		--disable-pip-version-check --no-input $(PYTHON_PACKAGES)
 	touch $@
 
+# Both builds are checked, and either one failing fails the target. Build Q
+# is elaborated through ion_top_q, which sets the top's configuration, because
+# the tools take no structure value for a parameter on their command lines.
 lint:
-	@echo "lint: build S, top ion_top"
-	$(call LINT_RUN,rtl/ion_s.f,ion_top,rtl/lint.vlt)
+	@failed=0; \
+	echo "lint: build S, top ion_top"; \
+	$(call LINT_RUN,rtl/ion_s.f,ion_top,rtl/lint.vlt) || failed=1; \
+	echo "lint: build Q, top ion_top_q"; \
+	$(call LINT_RUN,rtl/ion_q.f,ion_top_q,rtl/lint.vlt) || failed=1; \
+	exit $$failed
 
 # Run every test in parallel, continuing past failures; TESTS_LATE run after
 # TESTS because they read what those wrote
@@ -65,8 +72,12 @@ $(TEST_LOGS)/%.status:
 	echo "test: $* $$result in $$((`date +%s` - start)) s"
 
 elab:
-	@echo "elab: build S, top ion_top"
-	$(call ELAB_RUN,rtl/ion_s.f,ion_top,$(BUILD)/elab)
+	@failed=0; \
+	echo "elab: build S, top ion_top"; \
+	$(call ELAB_RUN,rtl/ion_s.f,ion_top,$(BUILD)/elab) || failed=1; \
+	echo "elab: build Q, top ion_top_q"; \
+	$(call ELAB_RUN,rtl/ion_q.f,ion_top_q,$(BUILD)/elab-q) || failed=1; \
+	exit $$failed
 
 # Synthesize build S at full size and report it against the storage plan
 synth:

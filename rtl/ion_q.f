@@ -26,3 +26,4 @@ rtl/ion_merge.sv
 rtl/lib/ion_fp32_bf16_mul.sv
 rtl/ion_dequant.sv
 rtl/ion_top.sv
+rtl/ion_top_q.sv
