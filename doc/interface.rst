@@ -404,7 +404,8 @@ Global registers
      - RO
      - 0
      - [15:0] generation of the active descriptor, [16] active descriptor
-       valid, [17] staged descriptor valid, [18] active descriptor is Q8
+       valid, [17] staged descriptor valid, [18] active descriptor is valid
+       and Q8
    * - 0x0080
      - ``EVENT_COUNT``
      - RO
