@@ -6,14 +6,15 @@
 BUILD ?= build
 CC ?= cc
 MODEL_BUILD := $(BUILD)/model
-MODEL_NAMES := versions rob
+MODEL_NAMES := versions rob rob_q
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT := 300
 
 # Rule switches whose faulty setting must give a counterexample
 MODEL_FAULTS := versions:FREE_ON_COMMIT versions:HOST_SKIPS_LIVE_GENERATION \
 	versions:DROP_KEEPS_RESERVED_ROOM versions:COMMIT_APART_FROM_DROP \
-	rob:MEMORY_RESET
+	rob:MEMORY_RESET rob_q:SECOND_PART_ISSUED rob_q:OWN_PART_ERROR \
+	rob_q:BOTH_PARTS_ISSUED rob_q:ROW_FREES_TOGETHER
 
 .PHONY: model model-faults model-tool
 
@@ -72,6 +73,10 @@ model-faults: | model-tool
 		DROP_KEEPS_RESERVED_ROOM) expect='queue and reservations fit' ;; \
 		COMMIT_APART_FROM_DROP) expect='deadlock' ;; \
 		MEMORY_RESET) expect='R beat for a tag that is not outstanding' ;; \
+		SECOND_PART_ISSUED) expect='released before its second read was issued' ;; \
+		OWN_PART_ERROR) expect='error flag is not that of its own read' ;; \
+		BOTH_PARTS_ISSUED) expect='deadlock' ;; \
+		ROW_FREES_TOGETHER) expect='buffer slot reserved twice' ;; \
 		*) expect='no expectation' ;; \
 		esac; \
 		echo "model-faults: $$name with $$switch = 0"; \
