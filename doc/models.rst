@@ -1,11 +1,12 @@
 Protocol models
 ===============
 
-Two Murphi models check the protocols of Ionia-EMB that other units depend
+Three Murphi models check the protocols of Ionia-EMB that other units depend
 on. ``model/versions.m`` follows table versions from staging write to retire
 event as a set of messages. ``model/rob.m`` follows the read tracker and
-reorder buffer cycle by cycle. Both are checked with rumur at the smallest
-sizes at which requests collide.
+reorder buffer cycle by cycle, and ``model/rob_q.m`` adds the release of Q8
+rows in build Q. All are checked with rumur at the smallest sizes at which
+requests collide.
 
 Run them with::
 
@@ -13,8 +14,9 @@ Run them with::
 
 or, without the top-level Makefile, ``make -f model/model.mk model``. The
 target generates each checker with rumur, compiles it with ``cc -O2 -mcx16``,
-runs it and fails on any error, deadlock or run past five minutes. Logs and
-binaries go to ``build/model``. The target runs outside CI. If rumur is
+runs it and fails on any error, deadlock, cover that is never reached or run
+past five minutes. Logs and binaries go to ``build/model``. To check one
+model, name it, as in ``make model MODEL_NAMES=rob_q``. The target runs outside CI. If rumur is
 missing, it installs the Debian package ``rumur`` with apt-get, which needs
 root.
 
@@ -121,11 +123,74 @@ The model checks that:
   cut short by abort, the engine can drain until no read is outstanding,
   which checks both no deadlock and that every read retires.
 
+Q8 reorder buffer model
+-----------------------
+
+The Q8 model keeps the cycle rule, tag table, per-ID counters, circular data
+buffer, release queue and memory of the reorder buffer model, and adds the
+rows of a Q8 table. A Q8 row is read whole or split into two reads, which take
+consecutive tags and consecutive buffer beats because both are allocated in
+issue order. The first read holds beats 0 to k - 1 of the row and the second
+the rest, its ``beat_base`` being k. The streamer presents the second read in
+any cycle after the first is taken and sends nothing between the two. bf16
+reads are mixed in and are released per read as in build S. Each read can
+return SLVERR or DECERR. A reset rule clears the engine, the streamer and
+memory in any cycle.
+
+The engine releases a Q8 row once every beat of both its reads has arrived.
+The first beat that leaves is the row's last (``rel.beat`` = 2 here), followed
+by beats 0 and 1. Each beat leaves with the error flag of its own read. When
+the row's last beat in release order is taken, the tags and buffer beats of
+both reads are freed and both release queue entries leave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Value
+   * - Tags
+     - 4, on 2 AXI IDs
+   * - Data buffer
+     - 6 beats, so that two Q8 rows fill it
+   * - bf16 read length
+     - 2 beats
+   * - Q8 row
+     - 3 read beats (D = 64 or 80), read whole or split 1 + 2 or 2 + 1
+   * - Release queue entries
+     - 4
+   * - Error responses
+     - on the last beat of any read
+
+A split row's two reads are on different IDs, so memory can return the second
+before the first, and a row's reads can wrap past the end of the buffer.
+
+The model checks that:
+
+- every returning beat finds its tag outstanding and a slot reserved for it
+  and not yet written, and that RLAST agrees with the tracked length;
+- rows and reads leave in issue order, a Q8 row's last beat first and then
+  its other beats in order, with no token inside a row, and every released
+  beat is the one that memory returned for that row and beat number;
+- a Q8 row leaves only once both of its reads are issued and every one of its
+  beats is in the buffer;
+- every beat leaves exactly once, with the error flag of its own read;
+- every tag and buffer beat is freed exactly once, only after each of its
+  beats has left, and is never allocated while in use, and the free counts
+  match the tags and beats in use;
+- from every state, including a buffer full of Q8 rows that wait for their
+  last beats, the engine can drain until no read is outstanding.
+
+Three cover properties show that the colliding cases are reached, and the run
+fails if one is not: a full buffer of Q8 rows waiting for their last beats, a
+split row whose second read completes before its first, and a split row in
+release whose second read failed while its first did not.
+
 Results
 -------
 
-These figures were measured with ``make -f model/model.mk model`` on an
-8-thread machine. The run time depends on the machine and its load.
+These figures were measured with ``make model`` on an 8-thread machine that
+other jobs were loading. The run time depends on the machine and its load,
+and the state counts do not.
 
 .. list-table::
    :header-rows: 1
@@ -138,20 +203,26 @@ These figures were measured with ``make -f model/model.mk model`` on an
    * - ``versions``
      - 7,999,656
      - 51,586,096
-     - 98 s
+     - 147 s
      - no error
    * - ``rob``
      - 3,183,232
      - 24,749,248
-     - 106 s
+     - 130 s
      - no error
+   * - ``rob_q``
+     - 2,925,024
+     - 23,359,344
+     - 190 s
+     - no error, every cover reached
 
 Counterexamples
 ---------------
 
 Each rule switch below is 1 in the checked models. With the switch at 0 the
-model behaves as the rule was first written, and ``make model-faults``
-finds the counterexample shown. Table T1 is used throughout.
+model behaves as the rule was first written, or as a plausible reading of the
+rule would have it, and ``make model-faults`` finds the counterexample shown.
+Table T1 is used throughout the version model.
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +264,33 @@ finds the counterexample shown. Table T1 is used throughout.
        arrives for a tag that is not outstanding.
      - Memory is reset with the engine, so no beat of an earlier read
        returns.
+   * - ``SECOND_PART_ISSUED``
+     - Three bf16 reads take tags 0 to 2 and are released. A Q8 row split
+       1 + 2 takes tag 3 for its first read, which returns, while the
+       streamer has not yet presented the second read. The release finds
+       tag 0 done, a flag left from the first bf16 read, and releases the row
+       before its second read is issued.
+     - A split row waits until its second read is in the release queue, and
+       only then reads that read's done flag.
+   * - ``OWN_PART_ERROR``
+     - A Q8 row split 1 + 2 returns its first read without error and its
+       second read with SLVERR. The row's last beat, which leaves first,
+       carries the first read's flag, 0.
+     - Each beat carries the error flag of the read that holds it.
+   * - ``BOTH_PARTS_ISSUED``
+     - The first read of a split row is issued and returns, and an abort
+       stops the streamer before the second read. The row can never leave,
+       and release stops for good.
+     - The streamer issues both reads of a split row, whatever arrives
+       between them.
+   * - ``ROW_FREES_TOGETHER``
+     - A Q8 row split 2 + 1 takes slots 0 and 1 and then slot 2, and a bf16
+       read takes slots 3 and 4. When the row's last beat (slot 2) leaves, its
+       one-beat second read is freed ahead of the first read. The free count
+       then admits a two-beat read at slots 5 and 0, over the first read's
+       beat 0, which has not yet left.
+     - Both reads of a split row are freed together, when the row's last
+       beat in release order is taken.
 
 Decisions for the specification
 -------------------------------
@@ -237,6 +335,31 @@ states:
   violation.
 - A per-ID head counter advances when its tag's last beat arrives, not when
   the tag is released.
+- A split Q8 row is released from the entry of its first read. The row is
+  complete when the first read is done, the second read's entry is in the
+  release queue and that read is done. The second tag is the first plus one.
+  A done flag is cleared at issue, not when its tag is freed, so the check
+  for the second entry cannot be left out, because until the second read is
+  issued that tag's flag belongs to its previous read.
+- The streamer may leave cycles between the two reads of a split row, but
+  sends no other request between them.
+- Completeness is checked once, before the row's first released beat. The
+  other beats of the row then follow without a second check.
+- Beat k of a Q8 row lies at the first read's buffer base plus k, modulo the
+  buffer size, whichever read holds it. The last beat's slot is therefore
+  known from the first read alone.
+- The tags and buffer beats of both reads of a split row are freed in the
+  cycle in which the row's last beat in release order is taken, and both
+  release queue entries leave then. The free tag count can therefore rise by
+  two in one cycle. Freeing each read once its own beats have left would free
+  a one-beat second read before the first, and the buffer is allocated from a
+  count, so the next read would take the first read's slots.
+- The second read of a split row never reaches the head of release on its
+  own. The model treats it as an error.
+- The error flag of a read is the OR of the responses of its beats. Because
+  the row's last beat leaves first, the row error that the dequantizer takes
+  from the first released beat is the second read's flag, and the first
+  read's beats carry their own flag.
 
 What the models leave out
 -------------------------
@@ -251,3 +374,17 @@ leaves out row data, the error flag of a beat (it has no effect on control),
 AR backpressure (it appears as memory latency), the distinction between
 bag-end and job-end tokens and the job each read belongs to. Neither model
 covers a reset of the version manager alone.
+
+The Q8 reorder buffer model has the same omissions as the reorder buffer
+model. In addition, it reads Q8 rows of 3 beats only, so rows of 4 to 9 beats
+and splits at other points are not checked, and its bf16 reads are 2 beats
+long. A beat is identified by its read and beat number, not by its data. An
+error response is returned only on the last beat of a read, because with
+errors on every beat the run was stopped unfinished after more than eight
+minutes on two threads. The engine ORs the responses of
+a read's beats, so an error on an earlier beat sets the same flag, but the
+model does not check that OR. The data buffer has 6 beats, not a power of
+two. The dequantizer's group credits appear only as a consumer that may or
+may not take a beat in each cycle. The model reads the two entries at the
+head of the release queue directly and leaves out the read-ahead that
+fetches them.
