@@ -182,6 +182,28 @@ is not yet in the suite says so.
        specification states.
      - ``rob`` model, ``test-rob`` (one-beat read across reset),
        ``top-reset-outstanding``
+   * - M-6
+     - Three bf16 reads take tags 0 to 2 and are released, then a Q8 row
+       split after its first beat takes tag 3 and returns. Its second read has
+       not been issued yet, but tag 0's done flag is still set from the
+       earlier read, so the row would be released without its last beat.
+     - high
+     - A split row is complete only once its second read has been issued and
+       has returned. The read tracker looks at the second tag's done flag only
+       after the allocator has moved past it.
+     - ``rob_q`` model, ``test-rob-q`` (second reads issued long after their
+       first reads have returned, with tags reused)
+   * - M-7
+     - A Q8 row split before its last beat takes slots 0 to 1 and 2, and a
+       bf16 read takes slots 3 to 4. Freeing each read when its own beats have
+       left frees the second read first, because the last beat leaves first,
+       and a later read can then take slot 0 over an unreleased beat.
+     - high
+     - Where the second read holds only the last beat, it takes no release
+       entry, and both reads' tags and beats are freed together with the
+       first read. Otherwise the second read still frees after the first.
+     - ``rob_q`` model, ``test-rob-q`` (rows whose second read is the last
+       beat alone, and the buffer full of Q8 rows)
    * - V-1
      - A bag of rows [1, -1, six zeros, 1.5 x 2^-24]: the first text of the
        Kahan step kept the compensation as the negated error, while the merge
