@@ -7,9 +7,9 @@ module ion_accum
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic                         rel_valid_i,
-    output logic                         rel_ready_o,
-    input  ion_rel_t                     rel_i,
+    input  logic                         grp_valid_i,
+    output logic                         grp_ready_o,
+    input  ion_grp_t                     grp_i,
     output logic                         bag_valid_o,
     input  logic                         bag_ready_i,
     output ion_bag_t                     bag_o,
@@ -23,7 +23,11 @@ module ion_accum
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankDepth = Partials * MaxRowBeats;
-  localparam int unsigned ElementWidth = 16;
+  localparam int unsigned Fp32Width = 32;
+  localparam int unsigned Bf16Width = 16;
+  // Build S keeps only the upper half of each value, which holds the bf16 element
+  localparam int unsigned ValueWidth = Cfg.quant ? Fp32Width : Bf16Width;
+  localparam int unsigned EntryDataWidth = Lanes * ValueWidth;
   localparam int unsigned BagQueueDepth = 4;
   localparam int unsigned BagCountWidth = $clog2(BagQueueDepth + 1);
 
@@ -32,7 +36,7 @@ module ion_accum
   localparam int unsigned OperandStage = ReadStage + RamReadLatency;
   localparam int unsigned WriteStage = OperandStage + 1 + 4 * AddLatency;
   localparam int unsigned ReadToWrite = WriteStage - ReadStage;
-  // Rows i and i + 8 of a bag are at least this many beats apart
+  // Rows i and i + 8 of a bag are at least this many groups apart
   localparam int unsigned RevisitBeats = Partials * 4;
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
@@ -52,15 +56,15 @@ module ion_accum
 
   // Input register
   typedef struct packed {
-    ion_tok_kind_e           kind;
-    logic                    bank_needed;
-    logic [DataWidth-1:0]    data;
-    logic [ElementWidth-1:0] weight;
-    bank_addr_t              addr;
-    logic                    first;
-    logic                    max;
-    logic                    err;
-    ion_bag_t                bag;
+    ion_tok_kind_e             kind;
+    logic                      bank_needed;
+    logic [EntryDataWidth-1:0] data;
+    logic [Bf16Width-1:0]      weight;
+    bank_addr_t                addr;
+    logic                      first;
+    logic                      max;
+    logic                      err;
+    ion_bag_t                  bag;
   } entry_t;
 
   // Keep the input closed in reset and in the first cycle after it
@@ -74,28 +78,36 @@ module ion_accum
     end
   end
 
+  // Select the bits of each value that the lane multiplier takes
+  logic [EntryDataWidth-1:0] entry_data;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_entry_data
+    assign entry_data[lane*ValueWidth+:ValueWidth] =
+        grp_i.data[(lane+1)*Fp32Width-ValueWidth+:ValueWidth];
+  end
+
   // Form the input entry
   // Sum and max multiply by one, whatever weight the token carries.
   entry_t entry_next;
 
   always_comb begin
-    entry_next.kind        = rel_i.tok.kind;
-    entry_next.bank_needed = (rel_i.tok.kind != TokJobEnd);
-    entry_next.data        = rel_i.data;
-    entry_next.weight      = (rel_i.tok.mode == ModeWeighted) ? rel_i.tok.weight : Bf16One;
-    entry_next.addr        = {rel_i.tok.partial, rel_i.beat};
-    entry_next.first       = rel_i.tok.first;
-    entry_next.max         = (rel_i.tok.mode == ModeMax);
-    entry_next.err         = rel_i.err;
+    entry_next.kind        = grp_i.tok.kind;
+    entry_next.bank_needed = (grp_i.tok.kind != TokJobEnd);
+    entry_next.data        = entry_data;
+    entry_next.weight      = (grp_i.tok.mode == ModeWeighted) ? grp_i.tok.weight : Bf16One;
+    entry_next.addr        = {grp_i.tok.partial, grp_i.group};
+    entry_next.first       = grp_i.tok.first;
+    entry_next.max         = (grp_i.tok.mode == ModeMax);
+    entry_next.err         = grp_i.err;
     entry_next.bag         = '0;
-    entry_next.bag.job_end = (rel_i.tok.kind == TokJobEnd);
-    entry_next.bag.job     = rel_i.tok.job;
-    entry_next.bag.status  = rel_i.tok.status;
-    if (rel_i.tok.kind == TokBagEnd) begin
-      entry_next.bag.bag       = rel_i.tok.bag;
-      entry_next.bag.discard   = rel_i.tok.discard;
-      entry_next.bag.mode      = rel_i.tok.mode;
-      entry_next.bag.row_beats = rel_i.tok.row_beats;
+    entry_next.bag.job_end = (grp_i.tok.kind == TokJobEnd);
+    entry_next.bag.job     = grp_i.tok.job;
+    entry_next.bag.status  = grp_i.tok.status;
+    if (grp_i.tok.kind == TokBagEnd) begin
+      entry_next.bag.bag       = grp_i.tok.bag;
+      entry_next.bag.discard   = grp_i.tok.discard;
+      entry_next.bag.mode      = grp_i.tok.mode;
+      entry_next.bag.row_beats = grp_i.tok.row_beats;
     end
   end
 
@@ -103,21 +115,21 @@ module ion_accum
   logic   entry_valid;
   entry_t entry;
   logic   entry_go;
-  logic   rel_fire;
+  logic   grp_fire;
 
-  assign rel_ready_o = running && (!entry_valid || entry_go);
-  assign rel_fire    = rel_valid_i && rel_ready_o;
+  assign grp_ready_o = running && (!entry_valid || entry_go);
+  assign grp_fire    = grp_valid_i && grp_ready_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= 1'b0;
-    end else if (rel_ready_o) begin
-      entry_valid <= rel_valid_i;
+    end else if (grp_ready_o) begin
+      entry_valid <= grp_valid_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rel_fire) begin
+    if (grp_fire) begin
       entry <= entry_next;
     end
   end
@@ -357,11 +369,13 @@ module ion_accum
   assign operand_pairs = bank_rd_data[stage[OperandStage].bank];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
-    ion_accum_lane u_lane (
+    ion_accum_lane #(
+        .Cfg(Cfg)
+    ) u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
         .mul_valid_i (entry_go && (entry.kind == TokRow)),
-        .element_i   (entry.data[lane*ElementWidth+:ElementWidth]),
+        .value_i     (entry.data[lane*ValueWidth+:ValueWidth]),
         .weight_i    (entry.weight),
         .op_valid_i  (stage[OperandStage].valid && stage[OperandStage].row),
         .op_first_i  (stage[OperandStage].first),
@@ -387,16 +401,16 @@ module ion_accum
     $error("ion_accum: read to write distance reaches the revisit distance");
   end
 
-  ion_accum_rel_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rel_valid_i))
-  else $error("ion_accum: unknown rel_valid_i");
+  ion_accum_grp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(grp_valid_i))
+  else $error("ion_accum: unknown grp_valid_i");
 
-  ion_accum_rel_stable :
+  ion_accum_grp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(
-      rel_i
+    grp_valid_i && !grp_ready_o |=> grp_valid_i && $stable(
+      grp_i
   ))
-  else $error("ion_accum: release beat changed while stalled");
+  else $error("ion_accum: group changed while stalled");
 
   ion_accum_bag_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,11 +2,15 @@
 
 module ion_accum_lane
   import ion_pkg::*;
-(
+#(
+    parameter ion_cfg_t Cfg = IonCfgS,
+    // A widened bf16 element needs only its upper half
+    localparam int unsigned ValueWidth = Cfg.quant ? 32 : 16
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     mul_valid_i,
-    input  logic [             15:0] element_i,
+    input  logic [   ValueWidth-1:0] value_i,
     input  logic [             15:0] weight_i,
     input  logic                     op_valid_i,
     input  logic                     op_first_i,
@@ -63,7 +67,7 @@ module ion_accum_lane
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (mul_valid_i),
-      .a        (element_i),
+      .a        (value_i),
       .b        (weight_i),
       .in_side  (mul_valid_i),
       .out_valid(product_valid),

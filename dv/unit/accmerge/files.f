@@ -13,5 +13,7 @@ rtl/ion_merge_out.sv
 rtl/ion_merge.sv
 dv/model/ion_fp_dpi_pkg.sv
 dv/model/ion_ref_pkg.sv
+dv/unit/accum/ion_q8_dpi_pkg.sv
 dv/unit/accmerge/tb_accmerge.sv
 dv/model/ion_fp.c
+dv/unit/accum/ion_q8_fp.c

@@ -4,8 +4,15 @@ module tb_accmerge;
   import ion_pkg::*;
   import ion_fp_dpi_pkg::*;
   import ion_ref_pkg::*;
+  import ion_q8_dpi_pkg::*;
 
-  localparam int unsigned ElementWidth = 16;
+`ifdef ION_BUILD_Q
+  localparam ion_cfg_t DutCfg = IonCfgQ;
+`else
+  localparam ion_cfg_t DutCfg = IonCfgS;
+`endif
+
+  localparam int unsigned ValueWidth = 32;
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned CplBytes = 32;
   localparam longint unsigned Timeout = 20_000_000;
@@ -31,7 +38,8 @@ module tb_accmerge;
     FlavorCancel,
     FlavorWide,
     FlavorSpecial,
-    FlavorFixed
+    FlavorFixed,
+    FlavorTiny
   } flavor_e;
 
   // One bag of a job and what it must write
@@ -39,6 +47,7 @@ module tb_accmerge;
     bag_kind_e          kind;
     int unsigned        rows;
     logic        [15:0] data        [$] [$];
+    logic        [31:0] values      [$] [$];
     logic        [15:0] weights     [$];
     logic        [31:0] expect_words[$];
     ion_status_t        status;
@@ -54,6 +63,7 @@ module tb_accmerge;
     int unsigned        slot;
     ion_mode_e          mode;
     ion_fmt_e           fmt;
+    bit                 q8;
     int unsigned        dim;
     bag_spec            bags             [$];
     ion_status_t        end_status;
@@ -102,9 +112,9 @@ module tb_accmerge;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Accumulator and merge
-  logic                             rel_valid;
-  logic                             rel_ready;
-  ion_rel_t                         rel;
+  logic                             grp_valid;
+  logic                             grp_ready;
+  ion_grp_t                         grp;
   logic                             bag_valid;
   logic                             bag_ready;
   ion_bag_t                         bag;
@@ -132,12 +142,14 @@ module tb_accmerge;
   logic         [     JobWidth-1:0] cpl_job;
   logic                             cpl_err;
 
-  ion_accum u_accum (
+  ion_accum #(
+      .Cfg(DutCfg)
+  ) u_accum (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rel_valid_i   (rel_valid),
-      .rel_ready_o   (rel_ready),
-      .rel_i         (rel),
+      .grp_valid_i   (grp_valid),
+      .grp_ready_o   (grp_ready),
+      .grp_i         (grp),
       .bag_valid_o   (bag_valid),
       .bag_ready_i   (bag_ready),
       .bag_o         (bag),
@@ -149,7 +161,9 @@ module tb_accmerge;
       .mrg_rd_data_o (mrg_rd_data)
   );
 
-  ion_merge u_merge (
+  ion_merge #(
+      .Cfg(DutCfg)
+  ) u_merge (
       .clk               (clk),
       .rst_n             (rst_n),
       .bag_valid_i       (bag_valid),
@@ -189,14 +203,14 @@ module tb_accmerge;
   job_spec pending[$];
   job_spec slot_job[NumJobs];
   bit slot_busy[NumJobs];
-  ion_rel_t rel_queue[$];
+  ion_grp_t grp_queue[$];
   wbeat_t written[addr_t];
   int unsigned write_count[addr_t];
   bit expected_addr[addr_t];
   addr_t next_region;
 
   // Pacing, in percent
-  int unsigned rel_gap_rate;
+  int unsigned grp_gap_rate;
   int unsigned aw_ready_rate;
   int unsigned w_ready_rate;
   int unsigned b_delay_max;
@@ -211,7 +225,7 @@ module tb_accmerge;
   int unsigned idle_cycles = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || (rel_valid && rel_ready) || (bag_valid && bag_ready) || mrg_rd_en ||
+    if (!rst_n || (grp_valid && grp_ready) || (bag_valid && bag_ready) || mrg_rd_en ||
         (wr_aw_valid && wr_aw_ready) || (wr_w_valid && wr_w_ready) || cpl_valid) begin
       idle_cycles <= 0;
     end else begin
@@ -276,6 +290,20 @@ module tb_accmerge;
     return bf16($urandom_range(1), 127 - 4 + $urandom_range(8), $urandom);
   endfunction
 
+  // Draw a dequantized value: a bf16 pattern with random low bits where finite and nonzero
+  function automatic logic [31:0] random_value_q8(input flavor_e flavor, input int unsigned row);
+    logic [15:0] high;
+    if (flavor == FlavorTiny) begin
+      // Products near and below the normal range, whose remainders are
+      // rounded, often to -0
+      if ($urandom_range(9) == 0) return {1'($urandom_range(1)), 31'd0};
+      return {1'($urandom_range(1)), 8'($urandom_range(40)), 23'($urandom)};
+    end
+    high = random_value(flavor, row);
+    if (high[14:0] == '0 || high[14:7] == 8'hFF) return {high, 16'h0000};
+    return {high, 16'($urandom)};
+  endfunction
+
   // Build a bag of random rows
   function automatic bag_spec make_bag(input job_spec job, input bag_kind_e kind,
                                        input int unsigned rows, input flavor_e flavor);
@@ -286,9 +314,34 @@ module tb_accmerge;
     b.name = $sformatf("%s bag %0d", job.name, job.bags.size());
     for (int unsigned row = 0; row < rows; row++) begin
       logic [15:0] values[$];
-      for (int unsigned e = 0; e < job.dim; e++) values.push_back(random_value(flavor, row));
-      b.data.push_back(values);
+      logic [31:0] values_q8[$];
+      if (job.q8) begin
+        for (int unsigned e = 0; e < job.dim; e++) begin
+          values_q8.push_back(random_value_q8(flavor, row));
+        end
+        b.values.push_back(values_q8);
+      end else begin
+        for (int unsigned e = 0; e < job.dim; e++) values.push_back(random_value(flavor, row));
+        b.data.push_back(values);
+      end
       b.weights.push_back(random_weight());
+    end
+    return b;
+  endfunction
+
+  // Build a Q8 bag whose every element of row i is values[i], with weight weights[i]
+  function automatic bag_spec fixed_bag_q8(input job_spec job, input logic [31:0] values[$],
+                                           input logic [15:0] weights[$], input string name);
+    bag_spec b;
+    b = new();
+    b.kind = BagNormal;
+    b.rows = values.size();
+    b.name = $sformatf("%s %s", job.name, name);
+    foreach (values[row]) begin
+      logic [31:0] row_values[$];
+      for (int unsigned e = 0; e < job.dim; e++) row_values.push_back(values[row]);
+      b.values.push_back(row_values);
+      b.weights.push_back(weights[row]);
     end
     return b;
   endfunction
@@ -311,14 +364,16 @@ module tb_accmerge;
   endfunction
 
   function automatic job_spec new_job(input string name, input ion_mode_e mode, input ion_fmt_e fmt,
-                                      input int unsigned dim);
+                                      input int unsigned dim, input bit q8 = 1'b0);
     job_spec job;
     job = new();
     job.number = job_count++;
     job.name =
         $sformatf("job %0d (%s, mode %0d, fmt %0d, D=%0d)", job.number, name, mode, fmt, dim);
+    if (q8) job.name = {job.name, " Q8"};
     job.mode = mode;
     job.fmt = fmt;
+    job.q8 = q8;
     job.dim = dim;
     job.end_status = '0;
     job.row_bytes = (fmt == FmtFp32) ? 4 * dim : 2 * dim;
@@ -328,6 +383,126 @@ module tb_accmerge;
     job.seq = 16'($urandom);
     job.ring = 3'($urandom);
     return job;
+  endfunction
+
+  // Groups of a row in the order they are sent
+  // A Q8 row comes in the dequantizer's order, the beat holding the scale
+  // first, or in any other order, which the accumulator must not depend on.
+  function automatic void group_order(input int unsigned groups, input bit q8,
+                                      output int unsigned order[$]);
+    order.delete();
+    for (int unsigned group = 0; group < groups; group++) order.push_back(group);
+    if (!q8) return;
+    case ($urandom_range(
+        3
+    ))
+      0: order.shuffle();
+      1: order.reverse();
+      default: begin
+        if (groups % 2 == 1) begin
+          void'(order.pop_back());
+          order.push_front(groups - 1);
+        end
+      end
+    endcase
+  endfunction
+
+  // Pool a bag of Q8 rows with the binary32 steps of the specification
+  // Weighted rows carry the product's remainder into the compensation. The
+  // merge tree is the same as for bf16 rows.
+  function automatic void pool_q8_bag(input ion_mode_e mode, input int unsigned dim,
+                                      input logic [31:0] rows[$][$], input logic [15:0] weights[$],
+                                      output logic [31:0] result[$]);
+    int unsigned s[Partials][];
+    int unsigned c[Partials][];
+    bit present[Partials];
+    int unsigned width;
+
+    result.delete();
+    if (rows.size() == 0) begin
+      for (int unsigned e = 0; e < dim; e++) result.push_back(32'h0);
+      return;
+    end
+    for (int unsigned part = 0; part < Partials; part++) begin
+      s[part] = new[dim];
+      c[part] = new[dim];
+      present[part] = 1'b0;
+    end
+
+    // Accumulate rows into partial i mod 8
+    foreach (rows[row]) begin
+      int unsigned part;
+      logic [15:0] weight;
+      part   = row % Partials;
+      weight = (mode == ModeWeighted) ? weights[row] : Bf16One;
+      for (int unsigned e = 0; e < dim; e++) begin
+        int unsigned product;
+        int unsigned remainder;
+        int unsigned s_next;
+        int unsigned c_next;
+        product   = ion_q8_product(rows[row][e], 32'(weight));
+        remainder = (mode == ModeWeighted) ? ion_q8_remainder(rows[row][e], 32'(weight)) : 0;
+        if (!present[part]) begin
+          s[part][e] = product;
+          c[part][e] = remainder;
+        end else if (mode == ModeMax) begin
+          s[part][e] = ion_fp_max(s[part][e], product);
+          c[part][e] = 0;
+        end else begin
+          if (mode == ModeWeighted) begin
+            ion_q8_kahan(s[part][e], c[part][e], product, remainder, s_next, c_next);
+          end else begin
+            ion_fp_kahan(s[part][e], c[part][e], product, s_next, c_next);
+          end
+          s[part][e] = s_next;
+          c[part][e] = c_next;
+        end
+      end
+      present[part] = 1'b1;
+    end
+
+    // Merge through the fixed tree
+    width = Partials;
+    while (width > 1) begin
+      for (int unsigned node = 0; node < width / 2; node++) begin
+        int unsigned left;
+        int unsigned right;
+        left  = 2 * node;
+        right = 2 * node + 1;
+        for (int unsigned e = 0; e < dim; e++) begin
+          int unsigned s_out;
+          int unsigned c_out;
+          if (present[left] && present[right]) begin
+            if (mode == ModeMax) begin
+              s_out = ion_fp_max(s[left][e], s[right][e]);
+              c_out = 0;
+            end else begin
+              ion_fp_node(s[left][e], c[left][e], s[right][e], c[right][e], s_out, c_out);
+            end
+          end else if (present[left] || present[right]) begin
+            int unsigned only;
+            only = present[left] ? left : right;
+            if (mode == ModeMax) begin
+              s_out = s[only][e];
+              c_out = 0;
+            end else begin
+              ion_fp_pass(s[only][e], c[only][e], s_out, c_out);
+            end
+          end else begin
+            s_out = 0;
+            c_out = 0;
+          end
+          s[node][e] = s_out;
+          c[node][e] = c_out;
+        end
+        present[node] = present[left] || present[right];
+      end
+      width = width / 2;
+    end
+
+    for (int unsigned e = 0; e < dim; e++) begin
+      result.push_back((mode == ModeMax) ? s[0][e] : ion_fp_final(s[0][e], c[0][e]));
+    end
   endfunction
 
   // Work out the expected rows, status and addresses of a job
@@ -361,7 +536,8 @@ module tb_accmerge;
           end
           if (job.first_bad == 32'hFFFF_FFFF) job.first_bad = index;
         end else begin
-          model.pool_bag(job.mode, job.dim, b.data, b.weights, result);
+          if (job.q8) pool_q8_bag(job.mode, job.dim, b.values, b.weights, result);
+          else model.pool_bag(job.mode, job.dim, b.data, b.weights, result);
           foreach (result[e]) b.expect_words.push_back(model.format(job.fmt, result[e]));
         end
       end
@@ -420,28 +596,34 @@ module tb_accmerge;
       error_row = (b.rows > 0) ? $urandom_range(b.rows - 1) : 0;
       skip_row = error_row;
       for (int unsigned row = 0; row < b.rows && b.kind != BagTooLong; row++) begin
+        int unsigned order[$];
         if (b.kind == BagIndexRange && row == skip_row) continue;
-        for (int unsigned beat = 0; beat < row_beats; beat++) begin
-          ion_rel_t item;
+        group_order(row_beats, job.q8, order);
+        foreach (order[slot_index]) begin
+          ion_grp_t item;
+          int unsigned beat;
+          beat = order[slot_index];
           item = '0;
-          item.beat = RowBeatWidth'(beat);
+          item.group = RowBeatWidth'(beat);
           item.err = (b.kind == BagRowError) && (row == error_row);
           item.tok.kind = TokRow;
           item.tok.job = JobWidth'(slot);
           item.tok.mode = job.mode;
+          item.tok.q8 = job.q8;
           item.tok.row_beats = 5'(row_beats);
           item.tok.partial = PartialWidth'(row % Partials);
           item.tok.first = (row < Partials);
           item.tok.weight = (job.mode == ModeWeighted) ? b.weights[row] : 16'($urandom);
           item.tok.bag = index;
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
-            item.data[lane*ElementWidth+:ElementWidth] = b.data[row][beat*Lanes+lane];
+            item.data[lane*ValueWidth+:ValueWidth] = job.q8 ? b.values[row][beat*Lanes+lane] :
+                {b.data[row][beat*Lanes+lane], 16'h0000};
           end
-          rel_queue.push_back(item);
+          grp_queue.push_back(item);
         end
       end
       begin
-        ion_rel_t item;
+        ion_grp_t item;
         item = '0;
         item.tok.kind = TokBagEnd;
         item.tok.job = JobWidth'(slot);
@@ -451,30 +633,30 @@ module tb_accmerge;
         item.tok.discard = (b.kind == BagDiscard);
         item.tok.status.index_range = (b.kind == BagIndexRange);
         item.tok.status.bag_too_long = (b.kind == BagTooLong);
-        rel_queue.push_back(item);
+        grp_queue.push_back(item);
       end
     end
     begin
-      ion_rel_t item;
+      ion_grp_t item;
       item = '0;
       item.tok.kind = TokJobEnd;
       item.tok.job = JobWidth'(slot);
       item.tok.status = job.end_status;
-      rel_queue.push_back(item);
+      grp_queue.push_back(item);
     end
   endtask
 
   // Release driver
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_valid <= 1'b0;
-      rel <= '0;
-    end else if (!rel_valid || rel_ready) begin
-      if (rel_queue.size() != 0 && $urandom_range(99) >= rel_gap_rate) begin
-        rel_valid <= 1'b1;
-        rel <= rel_queue.pop_front();
+      grp_valid <= 1'b0;
+      grp <= '0;
+    end else if (!grp_valid || grp_ready) begin
+      if (grp_queue.size() != 0 && $urandom_range(99) >= grp_gap_rate) begin
+        grp_valid <= 1'b1;
+        grp <= grp_queue.pop_front();
       end else begin
-        rel_valid <= 1'b0;
+        grp_valid <= 1'b0;
       end
     end
   end
@@ -683,7 +865,7 @@ module tb_accmerge;
   task automatic drain(input string phase);
     longint unsigned start;
     start = cycle;
-    while (pending.size() != 0 || rel_queue.size() != 0) begin
+    while (pending.size() != 0 || grp_queue.size() != 0) begin
       @(posedge clk);
       if (cycle - start > Timeout) begin
         fail($sformatf("%s: timed out with %0d jobs pending", phase, pending.size()));
@@ -697,7 +879,7 @@ module tb_accmerge;
 
   task automatic set_pacing(input int unsigned gaps, input int unsigned aw, input int unsigned w,
                             input int unsigned b_delay, input int unsigned errors);
-    rel_gap_rate = gaps;
+    grp_gap_rate = gaps;
     aw_ready_rate = aw;
     w_ready_rate = w;
     b_delay_max = b_delay;
@@ -905,10 +1087,10 @@ module tb_accmerge;
     merge_total = 0;
     merge_bags = 0;
     taking = 1'b0;
-    while (rel_queue.size() > 4) begin
+    while (grp_queue.size() > 4) begin
       @(posedge clk);
-      if (rel_valid && !rel_ready) stalls++;
-      if (rel_valid && rel_ready) beats++;
+      if (grp_valid && !grp_ready) stalls++;
+      if (grp_valid && grp_ready) beats++;
       if (u_merge.bag_take && !bag.job_end) begin
         taken_at = cycle;
         taking   = 1'b1;
@@ -1094,7 +1276,7 @@ module tb_accmerge;
     repeat (3) @(posedge clk);
     // Forget everything that was in flight
     pending.delete();
-    rel_queue.delete();
+    grp_queue.delete();
     foreach (slot_busy[slot]) slot_busy[slot] = 1'b0;
     job = new_job("after reset", ModeMax, FmtBf16, 64);
     job.bags.push_back(make_bag(job, BagNormal, 3, FlavorRandom));
@@ -1103,6 +1285,166 @@ module tb_accmerge;
     rst_n <= 1'b1;
     drain("reset in traffic");
   endtask
+
+`ifdef ION_BUILD_Q
+  // Directed Q8 corners, all elements of row i equal
+  task automatic phase_q8_corners();
+    logic [31:0] cases[$][$];
+    logic [15:0] weights[$][$];
+    string names[$];
+
+    // A remainder that only the compensation keeps: rows 0 and 1 cancel in
+    // their high parts and leave 2^-30
+    cases.push_back('{32'h3F80_0001, 32'hBF81_0001});
+    weights.push_back('{16'h3F81, 16'h3F80});
+    names.push_back("remainder left after cancellation");
+    // Dequantized q = 1 with scale 1 + 2^-23 and bias -1.0
+    cases.push_back('{32'h3400_0000, 32'h3400_0000, 32'hB400_0000});
+    weights.push_back('{16'h3F81, 16'h3F81, 16'h3F80});
+    names.push_back("small dequantized value");
+    // Remainders carried through later rows of one partial
+    cases.push_back('{32'h3F80_0001, 32'h3F80_0003, 32'h3F80_0005, 32'h3F80_0007, 32'h3F80_0009,
+                    32'h3F80_000B, 32'h3F80_000D, 32'h3F80_000F, 32'hBF80_0001, 32'h3F80_0003,
+                    32'hBF80_0005, 32'h3F80_0007, 32'hBF80_0009, 32'h3F80_000B, 32'hBF80_000D,
+                    32'h3F80_000F, 32'h3F80_0011});
+    weights.push_back('{16'h3F81, 16'h3F83, 16'h3F85, 16'h3F87, 16'h3F89, 16'h3F8B, 16'h3F8D,
+                      16'h3F8F, 16'h3F91, 16'h3F93, 16'h3F95, 16'h3F97, 16'h3F99, 16'h3F9B,
+                      16'h3F9D, 16'h3F9F, 16'h3FA1});
+    names.push_back("remainders over seventeen rows");
+    // t overflows in partial 0 at row 8
+    cases.push_back('{32'h7F7F_FFFF, 32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001,
+                    32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001, 32'h7F7F_FFFF, 32'h3F80_0001});
+    weights.push_back('{16'h3F80, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81,
+                      16'h3F81, 16'h3F80, 16'h3F81});
+    names.push_back("overflow of t");
+    // The product overflows, so its remainder is +0
+    cases.push_back('{32'h7F00_0001, 32'h3F80_0001, 32'hFF00_0001});
+    weights.push_back('{16'h4080, 16'h3F81, 16'h3F80});
+    names.push_back("product overflow");
+    cases.push_back('{32'h3F80_0001, 32'h7F80_0000, 32'h3F80_0003, 32'h3F80_0001, 32'h3F80_0005,
+                    32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001});
+    weights.push_back('{16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81,
+                      16'h3F81, 16'h3F81, 16'h3F81});
+    names.push_back("lone infinity");
+    cases.push_back('{32'h7F80_0000, 32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001,
+                    32'h3F80_0001, 32'h3F80_0001, 32'h3F80_0001, 32'hFF80_0000});
+    weights.push_back('{16'h3F80, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81, 16'h3F81,
+                      16'h3F81, 16'h3F80});
+    names.push_back("opposite infinities in one partial");
+    cases.push_back('{32'h3F80_0001, 32'h7FC0_1234, 32'h3F80_0001});
+    weights.push_back('{16'h3F81, 16'h3F81, 16'h3F81});
+    names.push_back("NaN row");
+    // A subnormal product whose remainder rounds to -0, then zero rows
+    cases.push_back('{32'h8000_0003, 32'h8000_0000, 32'h0000_0000, 32'h8000_0000, 32'h8000_0000,
+                    32'h8000_0000, 32'h8000_0000, 32'h8000_0000, 32'h8000_0000, 32'h8000_0003});
+    weights.push_back('{16'h3F40, 16'h3F80, 16'h3F80, 16'h3F80, 16'h3F80, 16'h3F80, 16'h3F80,
+                      16'h3F80, 16'h3F80, 16'h3F40});
+    names.push_back("negative zero remainder");
+    cases.push_back('{32'h8000_0000, 32'h8000_0000, 32'h8000_0000});
+    weights.push_back('{16'h3F80, 16'hBF80, 16'h3F80});
+    names.push_back("negative zeros");
+    cases.push_back('{32'h0040_0001, 32'h80C0_0003, 32'h0100_0001, 32'h0080_0007});
+    weights.push_back('{16'h3F81, 16'h3F7F, 16'h3E81, 16'h3F01});
+    names.push_back("products near the normal range");
+
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      for (int unsigned fmt = 0; fmt < 2; fmt++) begin
+        for (int unsigned dim_index = 0; dim_index < 2; dim_index++) begin
+          job_spec job;
+          int unsigned dim;
+          dim = (dim_index == 0) ? 80 : 256;
+          job = new_job("Q8 corners", ion_mode_e'(mode), ion_fmt_e'(fmt), dim, 1'b1);
+          foreach (cases[index]) begin
+            job.bags.push_back(fixed_bag_q8(job, cases[index], weights[index], names[index]));
+          end
+          post_job(job);
+        end
+      end
+    end
+
+    // Check that the first case depends on the remainder
+    begin
+      logic [31:0] rows  [$] [$];
+      logic [31:0] result[$];
+      rows.push_back('{cases[0][0]});
+      rows.push_back('{cases[0][1]});
+      pool_q8_bag(ModeWeighted, 1, rows, weights[0], result);
+      if (result[0] != 32'h3080_0000) fail($sformatf("remainder case gives %h", result[0]));
+      else passed++;
+    end
+    drain("Q8 corners");
+  endtask
+
+  // Back-to-back Q8 bags around the partial count
+  task automatic phase_q8_back_to_back();
+    int unsigned sizes[5] = '{1, 7, 8, 9, 17};
+    int unsigned dims [3] = '{64, 80, 256};
+    foreach (dims[dim_index]) begin
+      for (int unsigned mode = 0; mode < 3; mode++) begin
+        job_spec job;
+        job = new_job("Q8 back to back", ion_mode_e'(mode), ion_fmt_e'(mode % 2), dims[dim_index],
+                      1'b1);
+        for (int unsigned round = 0; round < 3; round++) begin
+          foreach (sizes[index]) begin
+            job.bags.push_back(
+                make_bag(job, BagNormal, sizes[index], (round == 2) ? FlavorCancel : FlavorRandom));
+          end
+        end
+        post_job(job);
+      end
+    end
+    drain("Q8 back to back");
+  endtask
+
+  // Random Q8 jobs over every dimension, mode and format, with bf16 jobs between them
+  task automatic phase_q8_random(input int unsigned jobs, input int unsigned big_rows);
+    for (int unsigned index = 0; index < jobs; index++) begin
+      job_spec job;
+      int unsigned bags;
+      job = new_job(
+          "Q8 random",
+          ion_mode_e'(index % 3),
+          ion_fmt_e'((index / 3) % 2),
+          64 + 16 * (index % 13),
+          (index % 4) != 3
+      );
+      bags = $urandom_range(0, 6);
+      for (int unsigned bag_index = 0; bag_index < bags; bag_index++) begin
+        int unsigned rows;
+        int unsigned pick;
+        bag_kind_e   kind;
+        pick = $urandom_range(99);
+        if (pick < 10) rows = 0;
+        else if (pick < 60) rows = $urandom_range(1, 12);
+        else if (pick < 97) rows = $urandom_range(13, 64);
+        else rows = $urandom_range(65, big_rows);
+        pick = $urandom_range(19);
+        if (pick == 0) kind = BagDiscard;
+        else if (pick == 1) kind = BagRowError;
+        else if (pick == 2) kind = BagIndexRange;
+        else kind = BagNormal;
+        job.bags.push_back(
+            make_bag(
+            job, kind, rows, (pick % 5 == 4) ? FlavorTiny : flavor_e'($urandom_range(FlavorSpecial))
+            ));
+      end
+      post_job(job);
+    end
+    drain("Q8 random");
+  endtask
+
+  // Largest Q8 bags
+  task automatic phase_q8_big();
+    job_spec job;
+    job = new_job("Q8 4096 rows", ModeWeighted, FmtFp32, 80, 1'b1);
+    job.bags.push_back(make_bag(job, BagNormal, 4096, FlavorCancel));
+    post_job(job);
+    job = new_job("Q8 4096 rows", ModeSum, FmtBf16, 64, 1'b1);
+    job.bags.push_back(make_bag(job, BagNormal, 4096, FlavorRandom));
+    post_job(job);
+    drain("Q8 4096 rows");
+  endtask
+`endif
 
   initial begin
     int unsigned scale;
@@ -1149,6 +1491,20 @@ module tb_accmerge;
     for (int unsigned rows = 1; rows <= Partials; rows++) phase_merge_rate(rows);
     $display("[tb_accmerge] reset in traffic");
     phase_reset();
+`ifdef ION_BUILD_Q
+    $display("[tb_accmerge] Q8 arithmetic corners");
+    set_pacing(20, 70, 70, 40, 0);
+    phase_q8_corners();
+    $display("[tb_accmerge] back-to-back Q8 bags of 1, 7, 8, 9 and 17 rows");
+    set_pacing(0, 80, 80, 30, 0);
+    phase_q8_back_to_back();
+    $display("[tb_accmerge] random Q8 and bf16 jobs");
+    set_pacing(10, 75, 75, 50, 5);
+    phase_q8_random(60 * scale, 300);
+    $display("[tb_accmerge] 4096-row Q8 bags");
+    set_pacing(0, 90, 90, 20, 0);
+    phase_q8_big();
+`endif
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

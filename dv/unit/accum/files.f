@@ -6,5 +6,7 @@ rtl/lib/ion_bf16_mul.sv
 rtl/ion_accum_lane.sv
 rtl/ion_accum.sv
 dv/model/ion_fp_dpi_pkg.sv
+dv/unit/accum/ion_q8_dpi_pkg.sv
 dv/unit/accum/tb_accum.sv
 dv/model/ion_fp.c
+dv/unit/accum/ion_q8_fp.c

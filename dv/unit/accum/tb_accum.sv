@@ -3,14 +3,24 @@
 module tb_accum;
   import ion_pkg::*;
   import ion_fp_dpi_pkg::*;
+  import ion_q8_dpi_pkg::*;
+
+`ifdef ION_BUILD_Q
+  localparam ion_cfg_t DutCfg = IonCfgQ;
+`else
+  localparam ion_cfg_t DutCfg = IonCfgS;
+`endif
 
   localparam int unsigned PairCount = Partials * MaxRowBeats * Lanes;
   localparam int unsigned ElementWidth = 16;
+  localparam int unsigned ValueWidth = 32;
   localparam int unsigned MaxReports = 20;
   localparam int unsigned ErrorLimit = 20;
   localparam int unsigned ProgressLimit = 20_000;
   localparam logic [15:0] Bf16PlusInf = 16'h7F80;
   localparam logic [15:0] Bf16MinusInf = 16'hFF80;
+  localparam logic [31:0] Fp32PlusInf = 32'h7F80_0000;
+  localparam logic [31:0] Fp32MinusInf = 32'hFF80_0000;
 
   typedef enum int {
     FlavorNormal,
@@ -21,8 +31,27 @@ module tb_accum;
     FlavorOppositeInf,
     FlavorWide,
     FlavorTiny,
-    FlavorZeros
+    FlavorZeros,
+    FlavorLowRange,
+    FlavorSignedZero,
+    FlavorNegativeComp
   } flavor_e;
+
+  // Row formats of a bag
+  // A mixed bag draws the format and the mode of each row, which the unit
+  // accepts although the streamer gives every row of a bag the same.
+  typedef enum int {
+    FormatBf16,
+    FormatQ8,
+    FormatMixed
+  } format_e;
+
+  // Order of the groups of a Q8 row
+  typedef enum int {
+    OrderDequant,
+    OrderDescending,
+    OrderShuffled
+  } order_e;
 
   // Rows that the streamer rejects and never releases
   typedef enum int {
@@ -50,7 +79,7 @@ module tb_accum;
 
   // One beat or token to release
   typedef struct {
-    ion_rel_t rel;
+    ion_grp_t grp;
     bit       mid_bag;
   } beat_t;
 
@@ -73,9 +102,9 @@ module tb_accum;
   always #5 clk = ~clk;
 
   // Design under test
-  logic                         rel_valid;
-  logic                         rel_ready;
-  ion_rel_t                     rel;
+  logic                         grp_valid;
+  logic                         grp_ready;
+  ion_grp_t                     grp;
   logic                         bag_valid;
   logic                         bag_ready;
   ion_bag_t                     bag;
@@ -87,13 +116,13 @@ module tb_accum;
   logic     [BankWordWidth-1:0] mrg_rd_data;
 
   ion_accum #(
-      .Cfg(IonCfgS)
+      .Cfg(DutCfg)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rel_valid_i   (rel_valid),
-      .rel_ready_o   (rel_ready),
-      .rel_i         (rel),
+      .grp_valid_i   (grp_valid),
+      .grp_ready_o   (grp_ready),
+      .grp_i         (grp),
       .bag_valid_o   (bag_valid),
       .bag_ready_i   (bag_ready),
       .bag_o         (bag),
@@ -117,6 +146,7 @@ module tb_accum;
   int unsigned     beats_sent;
   int unsigned     mid_bag_stalls;
   int unsigned     bank_waits;
+  int unsigned     hazard_waits;
   int unsigned     next_bank;
   int unsigned     next_job;
 
@@ -213,6 +243,9 @@ module tb_accum;
           default: value = random_normal(120, 130);
         endcase
       end
+      FlavorNegativeComp: begin
+        value = ($urandom_range(3) != 0) ? 16'h8000 : random_normal(120, 130);
+      end
       default: begin
       end
     endcase
@@ -220,28 +253,168 @@ module tb_accum;
   endfunction
 
   // Weight of row i of a weighted bag
-  function automatic logic [15:0] row_weight(input flavor_e flavor);
+  // Q8 rows of the overflow flavor take weights near one, so that t rather
+  // than the product overflows
+  function automatic logic [15:0] row_weight(input flavor_e flavor, input bit q8 = 1'b0);
+    if (q8 && flavor == FlavorOverflow) begin
+      return bf16(1'b0, $urandom_range(127, 126), $urandom_range(127));
+    end
     case (flavor)
       FlavorOverflow: return bf16(1'b0, $urandom_range(200, 180), $urandom_range(127));
       FlavorTiny: return bf16(1'($urandom_range(1)), $urandom_range(40, 1), $urandom_range(127));
       FlavorWide: return random_wide();
+      FlavorNegativeComp: return ($urandom_range(1) != 0) ? 16'h3F40 : 16'h3F50;
       default: return random_normal(122, 132);
+    endcase
+  endfunction
+
+  // Draw binary32 values of Q8 rows, as the dequantizer delivers them
+  function automatic logic [31:0] fp32(input bit sign, input int unsigned exponent,
+                                       input int unsigned mantissa);
+    return {sign, 8'(exponent), 23'(mantissa)};
+  endfunction
+
+  function automatic logic [31:0] random_normal32(input int unsigned low, input int unsigned high);
+    return fp32(1'($urandom_range(1)), $urandom_range(high, low), $urandom);
+  endfunction
+
+  function automatic logic [31:0] random_wide32();
+    logic [31:0] value;
+    value = $urandom;
+    // Keep NaN and infinity to about one value in a thousand
+    if (value[30:23] == 8'hFF && $urandom_range(3) != 0) begin
+      value[30:23] = 8'hFE;
+    end
+    return value;
+  endfunction
+
+  // Element e of Q8 row i of a bag of the given flavor
+  function automatic logic [31:0] element_q8(
+      input flavor_e flavor, input int unsigned row, input int unsigned index,
+      input int unsigned rows, input int unsigned special_row, input int unsigned special_index);
+    logic [31:0] value;
+    value = random_normal32(117, 137);
+    case (flavor)
+      FlavorCancel: begin
+        // Rows i and i + 8 carry large values of opposite sign
+        if (row % 3 != 2) begin
+          value = fp32(1'((row / Partials) % 2), 127 + 60 - (index % 5), index * 32'h0005_3A6D);
+        end else begin
+          value = random_normal32(100, 127);
+        end
+      end
+      FlavorOverflow: begin
+        value = fp32(1'((index / 3) % 2), 254, $urandom_range(32'h7F_FFFF, 32'h60_0000));
+      end
+      FlavorLoneInf: begin
+        if (row == special_row && (index % 7) == special_index % 7) begin
+          value = (index % 2 == 0) ? Fp32PlusInf : Fp32MinusInf;
+        end
+      end
+      FlavorNan: begin
+        if (row == special_row && index == special_index) begin
+          value = {1'($urandom_range(1)), 8'hFF, 23'($urandom_range(32'h7F_FFFF, 1))};
+        end
+      end
+      FlavorOppositeInf: begin
+        if (row == special_row && index % 3 == 0) begin
+          value = Fp32PlusInf;
+        end else if (row == special_row + Partials && index % 3 != 2) begin
+          value = Fp32MinusInf;
+        end else if (row + 1 == rows && index % 5 == 0) begin
+          value = Fp32MinusInf;
+        end
+      end
+      FlavorWide: begin
+        value = random_wide32();
+      end
+      FlavorTiny: begin
+        value = fp32(1'($urandom_range(1)), $urandom_range(12), $urandom);
+      end
+      FlavorZeros: begin
+        case ($urandom_range(
+            3
+        ))
+          0: value = 32'h0000_0000;
+          1: value = 32'h8000_0000;
+          default: value = random_normal32(120, 130);
+        endcase
+      end
+      FlavorLowRange: begin
+        // Products from the subnormal range to where the remainder is exact
+        value = fp32(1'($urandom_range(1)), $urandom_range(36), $urandom);
+      end
+      FlavorSignedZero: begin
+        // Subnormal products leave a remainder of -0 or +0
+        case ($urandom_range(
+            3
+        ))
+          0: value = 32'h0000_0000;
+          1: value = 32'h8000_0000;
+          default: value = fp32(1'($urandom_range(1)), $urandom_range(2), $urandom);
+        endcase
+      end
+      FlavorNegativeComp: begin
+        // A first row of -3 * 2^-149 times 0.75 or 0.8125 leaves a remainder
+        // of -0, and later rows add -0
+        if (row < Partials) begin
+          value = 32'h8000_0003;
+        end else begin
+          value = ($urandom_range(3) != 0) ? 32'h8000_0000 : random_normal32(120, 130);
+        end
+      end
+      default: begin
+      end
+    endcase
+    return value;
+  endfunction
+
+  // Groups of a row in the order they are sent
+  function automatic void group_order(input int unsigned groups, input bit q8,
+                                      output int unsigned order[$]);
+    order_e pick;
+    order.delete();
+    for (int unsigned group = 0; group < groups; group++) begin
+      order.push_back(group);
+    end
+    if (!q8) begin
+      return;
+    end
+    pick = order_e'($urandom_range(OrderShuffled));
+    case (pick)
+      OrderDequant: begin
+        // The beat that holds the scale also holds the last group when D mod 32 = 16
+        if (groups % 2 == 1) begin
+          void'(order.pop_back());
+          order.push_front(groups - 1);
+        end
+      end
+      OrderDescending: order.reverse();
+      default: order.shuffle();
     endcase
   endfunction
 
   // Queue one bag and compute its partials with the reference steps
   task automatic add_bag(input string name, input int unsigned job, input int unsigned bag_number,
                          input ion_mode_e mode, input int unsigned dim, input int unsigned rows,
-                         input flavor_e flavor, input skip_e skip, input bit error_rows);
+                         input flavor_e flavor, input skip_e skip, input bit error_rows,
+                         input format_e format = FormatBf16);
     bag_record          record;
-    ion_rel_t           item;
+    ion_grp_t           item;
     int unsigned        row_beats;
     int unsigned        special_row;
     int unsigned        special_index;
+    ion_mode_e          row_mode;
+    bit                 row_q8;
+    bit                 q8_weighted;
+    int unsigned        order         [$];
+    int unsigned        beat;
     logic        [15:0] weight;
     logic        [15:0] weight_used;
     logic        [15:0] x;
+    logic        [31:0] value;
     int unsigned        product;
+    int unsigned        remainder;
     int unsigned        pair;
     int unsigned        sum_next;
     int unsigned        comp_next;
@@ -280,22 +453,37 @@ module tb_accum;
         default: released = 1'b1;
       endcase
       row_error = error_rows && ($urandom_range(15) == 0);
-      if (mode == ModeWeighted) begin
-        weight      = row_weight(flavor);
+      row_mode  = mode;
+      row_q8    = (format == FormatQ8);
+      if (format == FormatMixed) begin
+        row_mode = random_mode();
+        row_q8   = 1'($urandom_range(1));
+        // Start every partial with a compensation of -0
+        if (flavor == FlavorNegativeComp && row < Partials) begin
+          row_mode = ModeWeighted;
+          row_q8   = 1'b1;
+        end
+      end
+      q8_weighted = row_q8 && (row_mode == ModeWeighted);
+      if (row_mode == ModeWeighted) begin
+        weight      = row_weight(flavor, row_q8);
         weight_used = weight;
       end else begin
         // Sum and max ignore the token weight
         weight      = ($urandom_range(9) == 0) ? 16'($urandom) : Bf16One;
         weight_used = Bf16One;
       end
+      group_order(row_beats, row_q8, order);
 
-      for (int unsigned beat = 0; beat < row_beats; beat++) begin
+      for (int unsigned slot = 0; slot < row_beats; slot++) begin
+        beat               = order[slot];
         item               = '0;
-        item.beat          = RowBeatWidth'(beat);
+        item.group         = RowBeatWidth'(beat);
         item.err           = row_error;
         item.tok.kind      = TokRow;
         item.tok.job       = JobWidth'(job);
-        item.tok.mode      = mode;
+        item.tok.mode      = row_mode;
+        item.tok.q8        = row_q8;
         item.tok.row_beats = 5'(row_beats);
         item.tok.partial   = PartialWidth'(row % Partials);
         item.tok.first     = (row < Partials);
@@ -303,19 +491,33 @@ module tb_accum;
         item.tok.bag       = bag_number;
 
         for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          x = element(flavor, row, beat * Lanes + lane, rows, special_row, special_index);
-          item.data[lane*ElementWidth+:ElementWidth] = x;
+          if (row_q8) begin
+            value = element_q8(flavor, row, beat * Lanes + lane, rows, special_row, special_index);
+          end else begin
+            x     = element(flavor, row, beat * Lanes + lane, rows, special_row, special_index);
+            value = {x, 16'h0000};
+          end
+          item.data[lane*ValueWidth+:ValueWidth] = value;
           if (!released) begin
             continue;
           end
-          product = ion_fp_mul_bf16(32'(x), 32'(weight_used));
-          pair    = ((row % Partials) * MaxRowBeats + beat) * Lanes + lane;
+          if (row_q8) begin
+            product   = ion_q8_product(value, 32'(weight_used));
+            remainder = q8_weighted ? ion_q8_remainder(value, 32'(weight_used)) : 0;
+          end else begin
+            product   = ion_fp_mul_bf16(32'(x), 32'(weight_used));
+            remainder = 0;
+          end
+          pair = ((row % Partials) * MaxRowBeats + beat) * Lanes + lane;
           if (row < Partials) begin
             sum_next  = product;
-            comp_next = 0;
-          end else if (mode == ModeMax) begin
+            comp_next = remainder;
+          end else if (row_mode == ModeMax) begin
             sum_next  = ion_fp_max(record.pair_sum[pair], product);
             comp_next = 0;
+          end else if (q8_weighted) begin
+            ion_q8_kahan(record.pair_sum[pair], record.pair_comp[pair], product, remainder,
+                         sum_next, comp_next);
           end else begin
             ion_fp_kahan(record.pair_sum[pair], record.pair_comp[pair], product, sum_next,
                          comp_next);
@@ -327,7 +529,7 @@ module tb_accum;
         if (released) begin
           // The second beat waits behind a first beat that waits for its bank,
           // and bags with skipped rows may wait on a pair still being written.
-          beats.push_back('{rel: item, mid_bag: (started_beats >= 2) && (skip == SkipNone)});
+          beats.push_back('{grp: item, mid_bag: (started_beats >= 2) && (skip == SkipNone)});
           started_beats++;
         end
       end
@@ -359,7 +561,7 @@ module tb_accum;
     if ($urandom_range(19) == 0) begin
       item.tok.status.aborted = 1'b1;
     end
-    beats.push_back('{rel: item, mid_bag: 1'b0});
+    beats.push_back('{grp: item, mid_bag: 1'b0});
 
     record.status.index_range = skipped;
     record.status.aborted     = item.tok.status.aborted;
@@ -370,7 +572,7 @@ module tb_accum;
 
   task automatic add_job_end(input int unsigned job);
     bag_record record;
-    ion_rel_t  item;
+    ion_grp_t  item;
 
     record            = new();
     record.name       = "job end";
@@ -384,31 +586,35 @@ module tb_accum;
     item.tok.status   = record.status;
     item.tok.bag      = $urandom;
     item.tok.mode     = ion_mode_e'($urandom_range(2));
-    beats.push_back('{rel: item, mid_bag: 1'b0});
+    beats.push_back('{grp: item, mid_bag: 1'b0});
     expected.push_back(record);
   endtask
 
   // Watch handshakes at the clock edge
-  bit       rel_taken;
+  bit       grp_taken;
   bit       bag_taken;
   ion_bag_t bag_seen;
 
   always @(posedge clk) begin
     cycle++;
-    if (!rst_n && (rel_ready || bag_valid)) begin
+    if (!rst_n && (grp_ready || bag_valid)) begin
       report("handshake output high in reset");
     end
-    rel_taken = rel_valid && rel_ready && rst_n;
+    grp_taken = grp_valid && grp_ready && rst_n;
     bag_taken = bag_valid && bag_ready && rst_n;
     if (bag_taken) begin
       bag_seen = bag;
     end
-    if (rel_valid && !rel_ready && rst_n && beats.size() != 0) begin
+    if (grp_valid && !grp_ready && rst_n && beats.size() != 0) begin
       if (beats[0].mid_bag) begin
         mid_bag_stalls++;
       end else begin
         bank_waits++;
       end
+    end
+    // Count cycles in which a row read waits for a write still in the pipeline
+    if (rst_n && u_dut.entry_valid && u_dut.hazard) begin
+      hazard_waits++;
     end
   end
 
@@ -417,7 +623,7 @@ module tb_accum;
   longint unsigned last_progress;
 
   always @(posedge clk) begin
-    if (!rst_n || (rel_valid && rel_ready) || (bag_valid && bag_ready) || mrg_rd_en) begin
+    if (!rst_n || (grp_valid && grp_ready) || (bag_valid && bag_ready) || mrg_rd_en) begin
       last_progress <= cycle;
     end else if (cycle - last_progress > ProgressLimit) begin
       $display("%0d passed, %0d failed", bags_passed, bags_failed + 1);
@@ -431,23 +637,23 @@ module tb_accum;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      rel_valid <= 1'b0;
-      rel       <= '0;
+      grp_valid <= 1'b0;
+      grp       <= '0;
       holding = 1'b0;
     end else begin
-      if (rel_taken) begin
+      if (grp_taken) begin
         void'(beats.pop_front());
         beats_sent++;
-        rel_taken = 1'b0;
+        grp_taken = 1'b0;
         holding   = 1'b0;
       end
       if (!holding) begin
         if (beats.size() != 0 && $urandom_range(99) >= gap_rate) begin
-          rel_valid <= 1'b1;
-          rel       <= beats[0].rel;
+          grp_valid <= 1'b1;
+          grp       <= beats[0].grp;
           holding = 1'b1;
         end else begin
-          rel_valid <= 1'b0;
+          grp_valid <= 1'b0;
         end
       end
     end
@@ -716,17 +922,29 @@ module tb_accum;
   endtask
 
   // Bags whose rejected rows bring one partial's rows close together
-  task automatic phase_skipped_rows();
+  task automatic phase_skipped_rows(input format_e format = FormatBf16,
+                                    input flavor_e flavor = FlavorNormal);
+    int unsigned waits_before;
+    string       prefix;
+    waits_before = hazard_waits;
+    prefix = (format == FormatQ8) ? "Q8 " : "";
     set_pacing(0, 100, 0, 2);
     for (int unsigned mode = 0; mode < 3; mode++) begin
-      add_bag($sformatf("partial 0 only mode %0d", mode), next_job, mode, ion_mode_e'(mode), 64,
-              $urandom_range(80, 17), FlavorNormal, SkipToPartialZero, 1'b0);
-      add_bag($sformatf("random skips mode %0d", mode), next_job, mode + 3, ion_mode_e'(mode), 64,
-              $urandom_range(80, 17), FlavorNormal, SkipRandom, 1'b1);
+      add_bag($sformatf("%spartial 0 only mode %0d", prefix, mode), next_job, mode,
+              ion_mode_e'(mode), 64, $urandom_range(80, 17), flavor, SkipToPartialZero, 1'b0,
+              format);
+      add_bag($sformatf("%srandom skips mode %0d", prefix, mode), next_job, mode + 3,
+              ion_mode_e'(mode), 64, $urandom_range(80, 17), flavor, SkipRandom, 1'b1, format);
     end
     add_job_end(next_job);
     next_job = (next_job + 1) % NumJobs;
-    drain("skipped rows");
+    drain($sformatf("%sskipped rows", prefix));
+    // Rows of partial 0 alone come closer than the pipeline, so reads must wait
+    $display("[tb_accum] %sskipped rows: %0d cycles of hazard wait", prefix,
+             hazard_waits - waits_before);
+    if (hazard_waits == waits_before) begin
+      report($sformatf("%sskipped rows: the hazard wait was never reached", prefix));
+    end
   endtask
 
   // Fill the record queue while the merge side holds bag_ready low
@@ -858,6 +1076,140 @@ module tb_accum;
     drain($sformatf("reset D=%0d", dim));
   endtask
 
+`ifdef ION_BUILD_Q
+  // Back-to-back Q8 bags around the revisit distance
+  task automatic phase_q8_back_to_back(input int unsigned dim);
+    int unsigned sizes[5] = '{1, 7, 8, 9, 17};
+    set_pacing(0, 100, 0, 0);
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned index = 0; index < 5; index++) begin
+        add_bag($sformatf("Q8 back-to-back D=%0d rows=%0d", dim, sizes[index]), next_job,
+                round * 5 + index, ion_mode_e'((round + index) % 3), dim, sizes[index],
+                (round == 3) ? FlavorCancel : FlavorNormal, SkipNone, 1'b0, FormatQ8);
+      end
+    end
+    add_job_end(next_job);
+    next_job = (next_job + 1) % NumJobs;
+    drain($sformatf("Q8 back-to-back D=%0d", dim));
+  endtask
+
+  // Q8 rows of every flavor and mode
+  task automatic phase_q8_specials();
+    int unsigned dims [4] = '{64, 80, 176, 256};
+    int unsigned rows;
+    int unsigned dim;
+    flavor_e     kind;
+    set_pacing(20, 80, 10, 6);
+    for (int unsigned flavor = 0; flavor <= FlavorNegativeComp; flavor++) begin
+      kind = flavor_e'(flavor);
+      for (int unsigned mode = 0; mode < 3; mode++) begin
+        for (int unsigned index = 0; index < 3; index++) begin
+          rows = $urandom_range(40, 9);
+          dim  = dims[(flavor+mode+index)%4];
+          add_bag($sformatf("Q8 %s mode %0d D=%0d rows=%0d", kind.name(), mode, dim, rows),
+                  next_job, flavor * 9 + mode * 3 + index, ion_mode_e'(mode), dim, rows,
+                  flavor_e'(flavor), SkipNone, 1'b0, FormatQ8);
+        end
+      end
+      add_job_end(next_job);
+      next_job = (next_job + 1) % NumJobs;
+    end
+    drain("Q8 specials");
+  endtask
+
+  // Bags whose rows draw their own format and mode, so that a compensation
+  // of -0 left by a Q8 weighted row meets rows without the remainder addition
+  task automatic phase_mixed_rows();
+    flavor_e flavors[7] = '{
+        FlavorNegativeComp,
+        FlavorSignedZero,
+        FlavorLowRange,
+        FlavorNormal,
+        FlavorLoneInf,
+        FlavorOverflow,
+        FlavorCancel
+    };
+    int unsigned rows;
+    int unsigned dim;
+    set_pacing(10, 90, 10, 4);
+    for (int unsigned round = 0; round < 4; round++) begin
+      foreach (flavors[index]) begin
+        rows = $urandom_range(60, 9);
+        dim  = 64 + 16 * $urandom_range(12);
+        add_bag($sformatf("mixed %s D=%0d rows=%0d", flavors[index].name(), dim, rows), next_job,
+                round * 7 + index, ModeSum, dim, rows, flavors[index], SkipNone, 1'b0, FormatMixed);
+      end
+      add_job_end(next_job);
+      next_job = (next_job + 1) % NumJobs;
+    end
+    drain("mixed rows");
+  endtask
+
+  // Random jobs of bf16 and Q8 bags at every dimension
+  task automatic phase_q8_random(input int unsigned jobs);
+    int unsigned bags;
+    int unsigned rows;
+    int unsigned dim;
+    ion_mode_e   mode;
+    format_e     format;
+    flavor_e     flavor;
+    for (int unsigned job = 0; job < jobs; job++) begin
+      set_pacing($urandom_range(2) * 20, 40 + $urandom_range(60), $urandom_range(1) * 20,
+                 ($urandom_range(1) != 0) ? 30 : 3);
+      bags   = $urandom_range(5);
+      dim    = 64 + 16 * $urandom_range(12);
+      mode   = random_mode();
+      format = ($urandom_range(3) == 0) ? FormatBf16 : FormatQ8;
+      for (int unsigned bag_number = 0; bag_number < bags; bag_number++) begin
+        case ($urandom_range(
+            9
+        ))
+          0: rows = 0;
+          1, 2: rows = $urandom_range(20);
+          default: rows = $urandom_range(300);
+        endcase
+        case ($urandom_range(
+            9
+        ))
+          0: flavor = FlavorCancel;
+          1: flavor = FlavorWide;
+          2: flavor = FlavorLowRange;
+          3: flavor = FlavorSignedZero;
+          default: flavor = FlavorNormal;
+        endcase
+        add_bag($sformatf(
+                "random %s job %0d bag %0d %s mode %0d D=%0d rows=%0d",
+                (format == FormatQ8) ? "Q8" : "bf16",
+                job,
+                bag_number,
+                flavor.name(),
+                mode,
+                dim,
+                rows
+                ), next_job, bag_number, mode, dim, rows, flavor, ($urandom_range(11
+                ) == 0) ? SkipRandom : SkipNone, $urandom_range(7) == 0, format);
+      end
+      add_job_end(next_job);
+      next_job = (next_job + 1) % NumJobs;
+      if (job % 8 == 7) begin
+        drain($sformatf("random Q8 jobs to %0d", job + 1));
+      end
+    end
+    drain("random Q8 jobs");
+  endtask
+
+  // Largest Q8 bag
+  task automatic phase_q8_long(input int unsigned dim, input ion_mode_e mode,
+                               input flavor_e flavor);
+    set_pacing(5, 100, 0, 3);
+    add_bag($sformatf("Q8 long %s mode %0d D=%0d", flavor.name(), mode, dim), next_job, 0, mode,
+            dim, MaxBagRows, flavor, SkipNone, 1'b0, FormatQ8);
+    add_job_end(next_job);
+    next_job = (next_job + 1) % NumJobs;
+    drain($sformatf("Q8 long mode %0d D=%0d", mode, dim));
+  endtask
+`endif
+
   // Run the phases
   int unsigned random_jobs;
   int unsigned long_bags;
@@ -877,6 +1229,7 @@ module tb_accum;
     beats_sent     = 0;
     mid_bag_stalls = 0;
     bank_waits     = 0;
+    hazard_waits   = 0;
     next_bank      = 0;
     next_job       = 0;
     set_pacing(0, 100, 0, 0);
@@ -903,6 +1256,17 @@ module tb_accum;
     if (long_bags > 2) begin
       phase_long(64, ModeMax, FlavorWide);
     end
+`ifdef ION_BUILD_Q
+    phase_q8_back_to_back(80);
+    phase_q8_back_to_back(256);
+    phase_q8_specials();
+    phase_skipped_rows(FormatQ8, FlavorLowRange);
+    phase_mixed_rows();
+    phase_q8_random(random_jobs);
+    if (long_bags > 0) begin
+      phase_q8_long(80, ModeWeighted, FlavorCancel);
+    end
+`endif
 
     // A well-formed bag never waits once its first beat is in
     if (mid_bag_stalls != 0) begin
