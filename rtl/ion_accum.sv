@@ -28,13 +28,15 @@ module ion_accum
   // Build S keeps only the upper half of each value, which holds the bf16 element
   localparam int unsigned ValueWidth = Cfg.quant ? Fp32Width : Bf16Width;
   localparam int unsigned EntryDataWidth = Lanes * ValueWidth;
+  // A Q8 weighted row adds its product remainder into the compensation
+  localparam int unsigned KahanAdds = Cfg.quant ? 5 : 4;
   localparam int unsigned BagQueueDepth = 4;
   localparam int unsigned BagCountWidth = $clog2(BagQueueDepth + 1);
 
   // Stage numbers, counted from the input register
   localparam int unsigned ReadStage = 1;
   localparam int unsigned OperandStage = ReadStage + RamReadLatency;
-  localparam int unsigned WriteStage = OperandStage + 1 + 4 * AddLatency;
+  localparam int unsigned WriteStage = OperandStage + 1 + KahanAdds * AddLatency;
   localparam int unsigned ReadToWrite = WriteStage - ReadStage;
   // Rows i and i + 8 of a bag are at least this many groups apart
   localparam int unsigned RevisitBeats = Partials * 4;
@@ -49,6 +51,7 @@ module ion_accum
     logic       read;
     logic       first;
     logic       max;
+    logic       q8_weighted;
     logic       bag_end;
     logic       bank;
     bank_addr_t addr;
@@ -63,6 +66,7 @@ module ion_accum
     bank_addr_t                addr;
     logic                      first;
     logic                      max;
+    logic                      q8_weighted;
     logic                      err;
     ion_bag_t                  bag;
   } entry_t;
@@ -98,6 +102,7 @@ module ion_accum
     entry_next.addr        = {grp_i.tok.partial, grp_i.group};
     entry_next.first       = grp_i.tok.first;
     entry_next.max         = (grp_i.tok.mode == ModeMax);
+    entry_next.q8_weighted = Cfg.quant && grp_i.tok.q8 && (grp_i.tok.mode == ModeWeighted);
     entry_next.err         = grp_i.err;
     entry_next.bag         = '0;
     entry_next.bag.job_end = (grp_i.tok.kind == TokJobEnd);
@@ -282,15 +287,16 @@ module ion_accum
   stage_t stage_in;
 
   always_comb begin
-    stage_in         = '0;
-    stage_in.valid   = entry_go;
-    stage_in.row     = (entry.kind == TokRow);
-    stage_in.read    = entry_read;
-    stage_in.first   = entry.first;
-    stage_in.max     = entry.max;
-    stage_in.bag_end = (entry.kind == TokBagEnd);
-    stage_in.bank    = fill_bank;
-    stage_in.addr    = entry.addr;
+    stage_in             = '0;
+    stage_in.valid       = entry_go;
+    stage_in.row         = (entry.kind == TokRow);
+    stage_in.read        = entry_read;
+    stage_in.first       = entry.first;
+    stage_in.max         = entry.max;
+    stage_in.q8_weighted = entry.q8_weighted;
+    stage_in.bag_end     = (entry.kind == TokBagEnd);
+    stage_in.bank        = fill_bank;
+    stage_in.addr        = entry.addr;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -372,17 +378,18 @@ module ion_accum
     ion_accum_lane #(
         .Cfg(Cfg)
     ) u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .mul_valid_i (entry_go && (entry.kind == TokRow)),
-        .value_i     (entry.data[lane*ValueWidth+:ValueWidth]),
-        .weight_i    (entry.weight),
-        .op_valid_i  (stage[OperandStage].valid && stage[OperandStage].row),
-        .op_first_i  (stage[OperandStage].first),
-        .op_max_i    (stage[OperandStage].max),
-        .pair_i      (operand_pairs[lane*LaneWordWidth+:LaneWordWidth]),
-        .word_valid_o(lane_valid[lane]),
-        .word_o      (bank_wr_data[lane*LaneWordWidth+:LaneWordWidth])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .mul_valid_i     (entry_go && (entry.kind == TokRow)),
+        .value_i         (entry.data[lane*ValueWidth+:ValueWidth]),
+        .weight_i        (entry.weight),
+        .op_valid_i      (stage[OperandStage].valid && stage[OperandStage].row),
+        .op_first_i      (stage[OperandStage].first),
+        .op_max_i        (stage[OperandStage].max),
+        .op_q8_weighted_i(stage[OperandStage].q8_weighted),
+        .pair_i          (operand_pairs[lane*LaneWordWidth+:LaneWordWidth]),
+        .word_valid_o    (lane_valid[lane]),
+        .word_o          (bank_wr_data[lane*LaneWordWidth+:LaneWordWidth])
     );
   end
 

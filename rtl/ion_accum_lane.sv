@@ -15,6 +15,7 @@ module ion_accum_lane
     input  logic                     op_valid_i,
     input  logic                     op_first_i,
     input  logic                     op_max_i,
+    input  logic                     op_q8_weighted_i,
     input  logic [LaneWordWidth-1:0] pair_i,
     output logic                     word_valid_o,
     output logic [LaneWordWidth-1:0] word_o
@@ -56,24 +57,50 @@ module ion_accum_lane
     return value[31] ? ~value : (value | SignBit);
   endfunction
 
-  // Form the product
+  // Form the product, and in build Q its remainder
   logic product_valid;
   fp_t  product;
+  fp_t  remainder;
   logic product_side;
 
-  ion_bf16_mul #(
-      .side_t(logic)
-  ) u_mul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mul_valid_i),
-      .a        (value_i),
-      .b        (weight_i),
-      .in_side  (mul_valid_i),
-      .out_valid(product_valid),
-      .prod     (product),
-      .out_side (product_side)
-  );
+  if (Cfg.quant) begin : gen_quant_mul
+    ion_fp32_bf16_mul #(
+        .side_t   (logic),
+        .Remainder(1'b1)
+    ) u_mul (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (mul_valid_i),
+        .a        (value_i),
+        .b        (weight_i),
+        .in_side  (mul_valid_i),
+        .out_valid(product_valid),
+        .prod     (product),
+        .rem      (remainder),
+        .out_side (product_side)
+    );
+  end else begin : gen_bf16_mul
+    ion_bf16_mul #(
+        .side_t(logic)
+    ) u_mul (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (mul_valid_i),
+        .a        (value_i),
+        .b        (weight_i),
+        .in_side  (mul_valid_i),
+        .out_valid(product_valid),
+        .prod     (product),
+        .out_side (product_side)
+    );
+
+    assign remainder = PlusZero;
+  end
+
+  // Start a Q8 weighted partial with the remainder as its compensation
+  fp_t first_comp;
+
+  assign first_comp = op_q8_weighted_i ? remainder : PlusZero;
 
   // Split the stored pair
   fp_t old_sum;
@@ -108,7 +135,8 @@ module ion_accum_lane
     op_next.sum   = product;
     op_next.keep  = PlusZero;
     if (op_first_i) begin
-      op_next.sum = product;
+      op_next.sum  = product;
+      op_next.keep = first_comp;
     end else if (op_max_i) begin
       op_next.sum = max_value;
     end else if (poison) begin
@@ -245,8 +273,66 @@ module ion_accum_lane
     end
   end
 
-  assign word_valid_o = c_valid;
-  assign word_o       = {new_comp, c_side.sum};
+  if (Cfg.quant) begin : gen_remainder_add
+    localparam int unsigned CarryStages = 4 * AddLatency;
+
+    typedef struct packed {
+      logic add;
+      fp_t  remainder;
+    } carry_t;
+
+    typedef struct packed {
+      logic add;
+      fp_t  sum;
+      fp_t  comp;
+    } final_side_t;
+
+    // Carry the remainder beside the four Kahan additions
+    carry_t carry[CarryStages+1];
+
+    always_ff @(posedge clk) begin
+      carry[0] <= '{add: op_q8_weighted_i && op_next.kahan, remainder: remainder};
+      for (int unsigned index = 1; index <= CarryStages; index++) begin
+        carry[index] <= carry[index-1];
+      end
+    end
+
+    // Compute c = (y - z) + p_lo
+    // Every row passes through this adder so that all rows take the same
+    // number of cycles, but only a Q8 weighted Kahan step whose t stayed
+    // finite keeps its sum. Any other row keeps the pair selected above,
+    // because adding +0 would turn a -0 compensation into +0.
+    final_side_t final_side_in;
+    logic        final_valid;
+    fp_t         final_sum;
+    final_side_t final_side;
+
+    always_comb begin
+      final_side_in.add  = carry[CarryStages].add && !c_side.overflow;
+      final_side_in.sum  = c_side.sum;
+      final_side_in.comp = new_comp;
+    end
+
+    ion_fp32_add #(
+        .side_t(final_side_t)
+    ) u_add_lo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (c_valid),
+        .a        (c_sum),
+        .b        (carry[CarryStages].remainder),
+        .in_side  (final_side_in),
+        .out_valid(final_valid),
+        .sum      (final_sum),
+        .out_side (final_side)
+    );
+
+    assign word_valid_o = final_valid;
+    assign word_o       = {final_side.add ? final_sum : final_side.comp, final_side.sum};
+  end else begin : gen_no_remainder
+    assign word_valid_o = c_valid;
+    assign word_o       = {new_comp, c_side.sum};
+  end
 
   // Assertions
   ion_accum_lane_product_aligned :
@@ -259,8 +345,14 @@ module ion_accum_lane
 
   ion_accum_lane_step_known :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid_i |-> !$isunknown(
-      {op_first_i, op_max_i}
+      {op_first_i, op_max_i, op_q8_weighted_i}
   ))
   else $error("ion_accum_lane: unknown step control");
+
+  if (!Cfg.quant) begin : gen_bf16_only
+    ion_accum_lane_no_q8 :
+    assert property (@(posedge clk) disable iff (!rst_n) op_valid_i |-> !op_q8_weighted_i)
+    else $error("ion_accum_lane: Q8 row in a build without Q8 tables");
+  end
 
 endmodule

@@ -1,0 +1,14 @@
++define+ION_BUILD_Q
+rtl/ion_pkg.sv
+rtl/lib/ion_fifo.sv
+rtl/lib/ion_ram_1r1w.sv
+rtl/lib/ion_fp32_add.sv
+rtl/lib/ion_bf16_mul.sv
+rtl/lib/ion_fp32_bf16_mul.sv
+rtl/ion_accum_lane.sv
+rtl/ion_accum.sv
+dv/model/ion_fp_dpi_pkg.sv
+dv/unit/accum/ion_q8_dpi_pkg.sv
+dv/unit/accum/tb_accum.sv
+dv/model/ion_fp.c
+dv/unit/accum/ion_q8_fp.c
