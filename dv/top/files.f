@@ -1,3 +1,4 @@
++define+ION_ACCUM_PROBE
 -f rtl/ion_s.f
 dv/model/ion_fp_dpi_pkg.sv
 dv/model/ion_ref_pkg.sv

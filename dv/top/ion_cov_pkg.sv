@@ -57,6 +57,7 @@ package ion_cov_pkg;
     int unsigned max_special;
     int unsigned tie;
     int unsigned commit_where;
+    int unsigned q8_dim;
 
     // Pooling mode by output format
     covergroup ion_cg_job;
@@ -153,6 +154,15 @@ package ion_cov_pkg;
       cp_commit: coverpoint commit_where {bins idle_table = {0}; bins between_bags = {1};}
     endgroup
 
+    // Q8 tables by dimension and mode, and jobs of each table format by mode
+    covergroup ion_cg_q8;
+      cp_q8_dim: coverpoint q8_dim {
+        bins d[] = {64, 80, 96, 112, 128, 144, 160, 176, 192, 208, 224, 240, 256};
+      }
+      cp_q8_mode: coverpoint mode {bins sum = {0}; bins weighted = {1}; bins max = {2};}
+      x_q8_dim_mode: cross cp_q8_dim, cp_q8_mode;
+    endgroup
+
     function new(ion_mem mem);
       this.mem = mem;
       model = new();
@@ -165,6 +175,7 @@ package ion_cov_pkg;
       ion_cg_max_special = new();
       ion_cg_tie = new();
       ion_cg_commit = new();
+      ion_cg_q8 = new();
     endfunction
 
     // Keep the metadata arrays of a posted job
@@ -231,6 +242,13 @@ package ion_cov_pkg;
       ion_cg_job.sample();
       page_crossings(x);
       dim = x.version.dim;
+
+      // Sample Q8 jobs on their own, because their rows are not bfloat16 elements
+      if (x.version.fmt == 1) begin
+        q8_dim = dim;
+        ion_cg_q8.sample();
+        return;
+      end
       for (int unsigned b = 0; b < x.written.size(); b++) begin
         if (!x.written[b] || x.poisoned[b]) continue;
         bag_rows = x.bag_rows[b];
@@ -247,7 +265,7 @@ package ion_cov_pkg;
       if (d.mode == 1 && spans_page(d.weight_addr, 2 * longint'(d.num_indices))) sample_page(3);
       foreach (x.bag_row_addr[b]) begin
         for (int i = 0; i < x.bag_row_addr[b].size(); i++) begin
-          if (spans_page(x.bag_row_addr[b][i], 2 * longint'(x.version.dim))) begin
+          if (spans_page(x.bag_row_addr[b][i], x.version.read_bytes())) begin
             sample_page(0);
             return;
           end

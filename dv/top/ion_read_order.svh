@@ -12,7 +12,7 @@
 
     function new(ion_job_expect x);
       this.x = x;
-      beats = x.version.dim / 16;
+      beats = x.version.read_beats();
       for (int unsigned b = 0; b < x.bag_row_addr.size(); b++) begin
         int unsigned k;
         k = 0;

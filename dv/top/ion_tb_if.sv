@@ -5,6 +5,10 @@ interface ion_sys_if (
 );
   logic rst_n;
   longint unsigned cycle;
+
+  // Accumulator probes: a group of row values taken, and the hazard wait
+  logic accum_take;
+  logic accum_hazard;
 endinterface
 
 interface ion_mem_if

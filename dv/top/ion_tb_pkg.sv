@@ -108,6 +108,12 @@ package ion_tb_pkg;
     int unsigned w_stall_pct = 10;
     int unsigned b_delay_max = 20;
 
+    // Hold AR after the first read of a split Q8 row, while a test acts between the two reads
+    bit split_hold_armed;
+    bit ar_hold;
+    ion_read split_first;
+    ion_read after_split;
+
     ion_region regions[$];
     ion_read pending[32][$];
     ion_read r_cur;
@@ -150,6 +156,8 @@ package ion_tb_pkg;
       b_q.delete();
       row_reads_out = 0;
       row_beats_out = 0;
+      ar_hold = 0;
+      split_hold_armed = 0;
       drive = '0;
     endfunction
 
@@ -223,6 +231,7 @@ package ion_tb_pkg;
 
       if (rd.kind == KindRow) begin
         ion_region r;
+        if (split_first != null && after_split == null) after_split = rd;
         row_reads_out++;
         row_beats_out += rd.len + 1;
         if (row_reads_out > max_row_reads_out) max_row_reads_out = row_reads_out;
@@ -241,9 +250,26 @@ package ion_tb_pkg;
                                   rd.addr, r.table_id, r.gen));
           rd.poison = 1;
         end
+        if (r != null && split_hold_armed && split_first_part(rd, r)) begin
+          split_hold_armed = 0;
+          ar_hold = 1;
+          split_first = rd;
+        end
       end
       if (sb != null) sb.note_read(rd);
       pending[rd.id].push_back(rd);
+    endfunction
+
+    // A read of the first part of a Q8 row that crosses a 4 KB page
+    function bit split_first_part(ion_read rd, ion_region r);
+      ion_version v;
+      longint unsigned offset;
+      if (sb == null || !sb.versions.exists(r.table_id) || !sb.versions[r.table_id].exists(r.gen)) begin
+        return 0;
+      end
+      v = sb.versions[r.table_id][r.gen];
+      offset = rd.addr - v.base;
+      return v.fmt == 1 && (offset % v.stride) == 0 && rd.len + 1 < v.read_beats();
     endfunction
 
     // Pick the next read beat; same ID in order, any order across IDs
@@ -356,7 +382,7 @@ package ion_tb_pkg;
       end
 
       // Drive the next cycle
-      drive.ar_ready = !rng.percent(ar_stall_pct);
+      drive.ar_ready = !rng.percent(ar_stall_pct) && !ar_hold;
       drive.aw_ready = !rng.percent(aw_stall_pct);
       drive.w_ready = !rng.percent(w_stall_pct);
       if (!drive.r_valid && !rng.percent(r_gap_pct)) begin
@@ -1051,7 +1077,7 @@ package ion_tb_pkg;
         for (int unsigned i = 0; i < x.bag_row_addr[b].size(); i++) begin
           bit required;
           required = x.bag_row_req[b][i] && !(status[StAborted] && b >= written) && !only_allowed;
-          for (int unsigned k = 0; k < x.version.dim / 16; k++) begin
+          for (int unsigned k = 0; k < x.version.read_beats(); k++) begin
             addr_t a;
             a = x.bag_row_addr[b][i] + k * 32;
             if (required) reads_required[a] = reads_required.exists(a) ? reads_required[a] + 1 : 1;
@@ -1142,8 +1168,9 @@ package ion_tb_pkg;
     endfunction
 
     // Dump of one job for the independent replay
-    //   version <table> <gen> <dim> <rows> <stride>
+    //   version <table> <gen> <dim> <rows> <stride> <fmt> (fmt 0 bfloat16, 1 Q8)
     //   row <table> <gen> <row> <D bf16 words in hex, element 0 first>
+    //   qrow <table> <gen> <row> <scale> <bias> <D codes in hex, element 0 first> (a Q8 row)
     //   job <ring> <index> <table> <gen> <mode> <fmt> <num_bags> <status> <first_bad_bag>
     //   bag <ring> <index> <bag> <written> <poisoned> <rows> then one "<row> <weight>" pair per row
     //   length <ring> <index> <bag> <rows> (a bag of more than 4,096 rows, whose rows are not listed)
@@ -1203,8 +1230,12 @@ package ion_tb_pkg;
       key = $sformatf("%0d.%0d.%0d", v.table_id, v.gen, row);
       if (dump_rows_done.exists(key)) return;
       dump_rows_done[key] = 1;
-      line = $sformatf("row %0d %0d %0d", v.table_id, v.gen, row);
       a = v.base + addr_t'(row) * addr_t'(v.stride);
+      if (v.fmt == 1) begin
+        dump_q8_row(v, row, a);
+        return;
+      end
+      line = $sformatf("row %0d %0d %0d", v.table_id, v.gen, row);
       for (int unsigned k = 0; k < v.dim / 16; k++) begin
         beat_t beat;
         beat = mem.read_beat(a + k * 32);
@@ -1213,9 +1244,26 @@ package ion_tb_pkg;
       $fwrite(dump_fd, "%s\n", line);
     endfunction
 
+    // Read the beats of a Q8 row and write its scale, bias and codes
+    function void dump_q8_row(ion_version v, int unsigned row, addr_t a);
+      logic [7:0] bytes[$];
+      string line;
+      for (int unsigned k = 0; k < v.read_beats(); k++) begin
+        beat_t beat;
+        beat = mem.read_beat(a + k * 32);
+        for (int e = 0; e < 32; e++) bytes.push_back(beat[e*8+:8]);
+      end
+      line = $sformatf("qrow %0d %0d %0d %08h %08h", v.table_id, v.gen, row,
+                       {bytes[v.dim+3], bytes[v.dim+2], bytes[v.dim+1], bytes[v.dim]},
+                       {bytes[v.dim+7], bytes[v.dim+6], bytes[v.dim+5], bytes[v.dim+4]});
+      for (int unsigned e = 0; e < v.dim; e++) line = {line, $sformatf(" %02h", bytes[e])};
+      $fwrite(dump_fd, "%s\n", line);
+    endfunction
+
     function void dump_version(ion_version v);
       if (dump_fd == 0) return;
-      $fwrite(dump_fd, "version %0d %0d %0d %0d %0d\n", v.table_id, v.gen, v.dim, v.rows, v.stride);
+      $fwrite(dump_fd, "version %0d %0d %0d %0d %0d %0d\n", v.table_id, v.gen, v.dim, v.rows,
+              v.stride, v.fmt);
     endfunction
   endclass
 

@@ -77,18 +77,21 @@
     function ion_version traffic_version(int table_id);
       ion_version v;
       int unsigned rows;
+      int unsigned fmt;
       // Keep the row count of most versions, so that few indices fall out of range by chance
       rows = (table_rows[table_id] != 0 && rng.percent(75)) ? table_rows[table_id] : rng.range(16, 6000);
       if (table_rows[table_id] == 0) table_rows[table_id] = rows;
+      // The bfloat16 stride fits a Q8 row of the same D too, so a commit may change the format
+      fmt = pick_fmt();
       v = make_version(table_id, table_dim[table_id], rows, table_stride[table_id], 112, 136,
-                       rng.percent(30) ? 4096 - 32 * rng.range(1, 8) : 0);
+                       rng.percent(30) ? 4096 - 32 * rng.range(1, 8) : 0, fmt);
 
       // Give a few rows of some versions a read error
       if (rng.percent(60)) begin
         repeat (rng.range(2, 6)) begin
           addr_t a;
           a = v.base + addr_t'(rng.range(0, rows - 1)) * addr_t'(v.stride) +
-              32 * rng.range(0, v.dim / 16 - 1);
+              32 * rng.range(0, v.read_beats() - 1);
           errs.add(KindRow, a, a + 32, rng.percent(50) ? RespSlvErr : RespDecErr);
           row_err_table.push_back(table_id);
           row_err_gen.push_back(v.gen);

@@ -18,7 +18,16 @@ module tb_ion_top;
     .rst_n(sys.rst_n)
   );
 
-  ion_top dut (
+  // Build S or build Q
+`ifdef ION_BUILD_Q
+  localparam ion_cfg_t Cfg = IonCfgQ;
+`else
+  localparam ion_cfg_t Cfg = IonCfgS;
+`endif
+
+  ion_top #(
+    .Cfg(Cfg)
+  ) dut (
     .clk(clk),
     .rst_n(sys.rst_n),
     .reg_req_i(reg_if.req),
@@ -37,6 +46,20 @@ module tb_ion_top;
     .reg_rsp(reg_if.rsp),
     .irq(reg_if.irq)
   );
+
+  // Probe the accumulator's input handshake and hazard wait, for the rate figure and the
+  // revisit tests. These are the only references into the design, and a netlist has no such
+  // hierarchy, so the gate-level file list leaves them out.
+`ifdef ION_ACCUM_PROBE
+  localparam bit Probes = 1'b1;
+  assign sys.accum_take = dut.u_accum.grp_valid_i && dut.u_accum.grp_ready_o &&
+                          dut.u_accum.grp_i.tok.kind == TokRow;
+  assign sys.accum_hazard = dut.u_accum.entry_valid && dut.u_accum.hazard;
+`else
+  localparam bit Probes = 1'b0;
+  assign sys.accum_take = 1'b0;
+  assign sys.accum_hazard = 1'b0;
+`endif
 
   // Clock and cycle count
   initial begin
@@ -67,7 +90,7 @@ module tb_ion_top;
     env_built = 0;
     reg_if.req = '0;
     mem_if.rsp = '0;
-    env = new(sys, mem_if, reg_if);
+    env = new(sys, mem_if, reg_if, Cfg.quant, Probes);
     env_built = 1;
     #1 sys.rst_n = 0;
     env.run();
