@@ -165,3 +165,116 @@ top-verilator-smoke:
 		--top-module tb_ion_top -Mdir $(TOP_VLT)/obj -o tb -f $(TOP_FILES) > $(TOP_VLT)/build.log 2>&1 \
 		|| { tail -n 20 $(TOP_VLT)/build.log; exit 1; }
 	$(TOP_VLT)/obj/tb +test=smoke +seed=5 +out=$(TOP_VLT) +verilator+seed+5
+
+# Build Q
+# The same testbench on the build Q top. Tests named *-q8-q run on Q8 tables, or on a mix of
+# Q8 and bfloat16 tables where +q8_pct gives the share of Q8 tables; the other -q tests run the
+# bfloat16 tests of build S on build Q.
+TOP_FILES_Q := dv/top/files_q.f
+
+TESTS_Q := top-smoke-q top-random-1-q top-corners-q top-errors-q top-commit-between-bags-q
+TESTS_Q += top-format-regs-q top-bq3-q top-q8-dims-q top-q8-mixed-q top-q8-format-commit-q
+TESTS_Q += top-q8-split-q top-q8-errors-q top-q8-abort-q top-q8-directed-q top-q8-cancel-q
+TESTS_Q += top-q8-rate-q top-random-q8-q top-order-q8-q top-errors-q8-q top-abort-q8-q
+TESTS_Q += top-commits-q8-q top-reset-outstanding-q8-q top-traffic-q8-q
+TESTS += top-format-regs top-bq3 $(TESTS_Q)
+
+# Dumps of the build Q tests, and of the two build S tests that go with them, for the replay
+TOP_DUMP_RUNS_Q := smoke-q:smoke random-1-q:random corners-q:corners errors-q:errors \
+	commit-between-bags-q:commit_between_bags format-regs-q:format_regs bq3-q:bq3 \
+	q8-dims-q:q8_dims q8-mixed-q:q8_mixed q8-format-commit-q:q8_format_commit q8-split-q:q8_split \
+	q8-errors-q:q8_errors q8-abort-q:q8_abort q8-directed-q:q8_directed q8-cancel-q:q8_cancel \
+	q8-rate-q:q8_rate random-q8-q:random order-q8-q:order errors-q8-q:errors abort-q8-q:abort \
+	commits-q8-q:commits reset-outstanding-q8-q:reset_outstanding traffic-q8-q:traffic
+TOP_DUMP_RUNS_S_Q := format-regs:format_regs bq3:bq3
+
+# Format bit, capability bit and stride rules; in build S every Q8 staging write is refused
+top-format-regs:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,109,$(TOP_OUT)/format-regs,+test=format_regs +seed=109 +out=$(TOP_OUT)/format-regs)
+
+top-format-regs-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,109,$(TOP_OUT)/format-regs-q,+test=format_regs +seed=109 +out=$(TOP_OUT)/format-regs-q)
+
+# A 9-row bag at D = 64 whose rows 1 to 7 are out of range, which reaches the hazard wait
+top-bq3:
+	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,113,$(TOP_OUT)/bq3,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3)
+
+top-bq3-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,113,$(TOP_OUT)/bq3-q,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3-q)
+
+# Bfloat16 tests of build S on build Q
+top-smoke-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,1,$(TOP_OUT)/smoke-q,+test=smoke +seed=1 +out=$(TOP_OUT)/smoke-q)
+
+top-random-1-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,11,$(TOP_OUT)/random-1-q,+test=random +seed=11 +out=$(TOP_OUT)/random-1-q,ion_top)
+
+top-corners-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,7,$(TOP_OUT)/corners-q,+test=corners +seed=7 +out=$(TOP_OUT)/corners-q)
+
+top-errors-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,31,$(TOP_OUT)/errors-q,+test=errors +seed=31 +out=$(TOP_OUT)/errors-q,ion_top)
+
+top-commit-between-bags-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,19,$(TOP_OUT)/commit-between-bags-q,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags-q)
+
+# Q8 tables of every dimension from 64 to 256, in every mode and output format
+top-q8-dims-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,127,$(TOP_OUT)/q8-dims-q,+test=q8_dims +seed=127 +out=$(TOP_OUT)/q8-dims-q,ion_top)
+
+# Bfloat16 and Q8 jobs back to back on one ring and across rings
+top-q8-mixed-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,131,$(TOP_OUT)/q8-mixed-q,+test=q8_mixed +seed=131 +out=$(TOP_OUT)/q8-mixed-q,ion_top)
+
+# Commits that turn a table from bfloat16 to Q8 and back, between jobs and between bags
+top-q8-format-commit-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,137,$(TOP_OUT)/q8-format-commit-q,+test=q8_format_commit +seed=137 +out=$(TOP_OUT)/q8-format-commit-q)
+
+# Q8 rows split at 4 KB, returned out of order, with SLVERR or DECERR on either part
+top-q8-split-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,139,$(TOP_OUT)/q8-split-q,+test=q8_split +seed=139 +out=$(TOP_OUT)/q8-split-q,ion_top)
+
+# Bad indices, empty bags, bags of more than 4,096 rows and read errors on Q8 tables
+top-q8-errors-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,149,$(TOP_OUT)/q8-errors-q,+test=q8_errors +seed=149 +out=$(TOP_OUT)/q8-errors-q)
+
+# Aborts of a ring streaming Q8 rows, three of them between the two reads of a split row
+top-q8-abort-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,151,$(TOP_OUT)/q8-abort-q,+test=q8_abort +seed=151 +out=$(TOP_OUT)/q8-abort-q,ion_top)
+
+# Directed Q8 rows: the weighted pair of the build Q review and cases like it
+top-q8-directed-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,157,$(TOP_OUT)/q8-directed-q,+test=q8_directed +seed=157 +out=$(TOP_OUT)/q8-directed-q)
+
+# Q8 bags built to cancel, for the error bound
+top-q8-cancel-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,163,$(TOP_OUT)/q8-cancel-q,+test=q8_cancel +seed=163 +out=$(TOP_OUT)/q8-cancel-q)
+
+# Share of cycles in which the accumulator takes a group, Q8 tables of 64, 80, 128 and 256
+# dimensions; the test states the figure against 85% and does not fail on it
+top-q8-rate-q:
+	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,167,$(TOP_OUT)/q8-rate-q,+test=q8_rate +seed=167 +out=$(TOP_OUT)/q8-rate-q)
+
+# Tests of build S on a mix of Q8 and bfloat16 tables
+top-random-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,173,$(TOP_OUT)/random-q8-q,+test=random +seed=173 +q8_pct=50 +out=$(TOP_OUT)/random-q8-q,ion_top)
+
+top-order-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,179,$(TOP_OUT)/order-q8-q,+test=order +seed=179 +q8_pct=60 +out=$(TOP_OUT)/order-q8-q,ion_top)
+
+top-errors-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,181,$(TOP_OUT)/errors-q8-q,+test=errors +seed=181 +q8_pct=100 +out=$(TOP_OUT)/errors-q8-q,ion_top)
+
+top-abort-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,191,$(TOP_OUT)/abort-q8-q,+test=abort +seed=191 +q8_pct=100 +out=$(TOP_OUT)/abort-q8-q,ion_top)
+
+top-commits-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,193,$(TOP_OUT)/commits-q8-q,+test=commits +seed=193 +q8_pct=50 +out=$(TOP_OUT)/commits-q8-q,ion_top)
+
+# Reset with 128 Q8 row reads outstanding
+top-reset-outstanding-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,197,$(TOP_OUT)/reset-outstanding-q8-q,+test=reset_outstanding +seed=197 +q8_pct=100 +out=$(TOP_OUT)/reset-outstanding-q8-q,ion_top)
+
+# Random traffic with commits that may change a table's format, ring changes and errors
+top-traffic-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,199,$(TOP_OUT)/traffic-q8-q,+test=traffic +seed=199 +q8_pct=50 +out=$(TOP_OUT)/traffic-q8-q $(TRAFFIC_ARGS),ion_top)
