@@ -18,16 +18,16 @@ module tb_ion_top;
     .rst_n(sys.rst_n)
   );
 
-  // Build S or build Q
+  // Build S or build Q; build S keeps the top's default, because a netlist has no parameter
 `ifdef ION_BUILD_Q
   localparam ion_cfg_t Cfg = IonCfgQ;
+`define ION_TOP_PARAMS #(.Cfg(IonCfgQ))
 `else
   localparam ion_cfg_t Cfg = IonCfgS;
+`define ION_TOP_PARAMS
 `endif
 
-  ion_top #(
-    .Cfg(Cfg)
-  ) dut (
+  ion_top `ION_TOP_PARAMS dut (
     .clk(clk),
     .rst_n(sys.rst_n),
     .reg_req_i(reg_if.req),
