@@ -22,6 +22,7 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # Testbenches built with coverage, each a file list and its top module
 COV_BENCHES := \
 	dv/top/files.f:tb_ion_top \
+	dv/top/files_q.f:tb_ion_top \
 	dv/unit/ctrl/files.f:tb_ctrl \
 	dv/unit/vermgr/files.f:tb_vermgr \
 	dv/unit/stream/files.f:tb_stream \
