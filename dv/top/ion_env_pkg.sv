@@ -472,7 +472,8 @@ package ion_env_pkg;
           drv.read(RegTableState, data);
           ion_log::check(data[15:0] == 16'(pending_version[t].gen) &&
                          data[16] == pending_version[t].valid && !data[17] &&
-                         (!data[16] || data[18] == pending_version[t].fmt), $sformatf(
+                         data[18] == (pending_version[t].valid && pending_version[t].fmt == 1),
+                         $sformatf(
                          "TABLE_STATE of table %0d reads 0x%08h after gen %0d (valid %0d, format %0d) committed",
                          t, data, pending_version[t].gen, pending_version[t].valid,
                          pending_version[t].fmt));
