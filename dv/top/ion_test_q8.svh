@@ -513,6 +513,8 @@
         errs.add(KindWrite, d.out_addr + d.out_stride, d.out_addr + d.out_stride + 32, RespDecErr);
         post(2, d);
       end
+      $display("[%0d] posted %0d jobs with bad indices, empty and long bags and read errors",
+               sys.cycle, prod[0] + prod[2]);
       wait_done();
       sb.final_checks(1);
     endtask
@@ -633,6 +635,8 @@
             post(0, d, fmt == 1);
           end
         end
+        $display("[%0d] posted the bags of table %0d (format %0d)", sys.cycle, tabs[t].table_id,
+                 tabs[t].fmt);
       end
       wait_done();
       sb.final_checks(1);
@@ -737,6 +741,7 @@
           end
           d = place_job(js, 12, 64);
           post(mode % 2, d);
+          $display("[%0d] posted the directed bags in mode %0d, format %0d", sys.cycle, mode, fmt);
         end
       end
       wait_done();
@@ -791,6 +796,8 @@
           foreach (js.indices[i]) mem.write32(d.index_addr + 4 * i, js.indices[i]);
           foreach (js.weights[i]) mem.write16(d.weight_addr + 2 * i, js.weights[i]);
           post(0, d);
+          $display("[%0d] posted a cancelling bag of %0d rows in mode %0d", sys.cycle,
+                   js.num_indices, mode);
         end
       end
       wait_done();
@@ -905,6 +912,7 @@
       start_probe_monitor();
       foreach (dims[i]) begin
         if (i != 0) reset_dut(10, 0);
+        $display("[%0d] rate pass of %0d jobs on Q8 tables of D %0d", sys.cycle, jobs, dims[i]);
         rate_pass(dims[i], jobs, rates[i], shares[i]);
       end
       line = "";
