@@ -34,7 +34,11 @@ module ion_accum
   localparam int unsigned BagCountWidth = $clog2(BagQueueDepth + 1);
 
   // Stage numbers, counted from the input register
-  localparam int unsigned ReadStage = 1;
+  // The build Q product takes a cycle more than the bf16 one, so the bank read
+  // moves a cycle later to meet it at the operand register.
+  localparam int unsigned FirstStage = 1;
+  localparam int unsigned ProductLatency = Cfg.quant ? WideMulLatency : MulLatency;
+  localparam int unsigned ReadStage = Cfg.quant ? 2 : 1;
   localparam int unsigned OperandStage = ReadStage + RamReadLatency;
   localparam int unsigned WriteStage = OperandStage + 1 + KahanAdds * AddLatency;
   localparam int unsigned ReadToWrite = WriteStage - ReadStage;
@@ -140,7 +144,7 @@ module ion_accum
   end
 
   // Pipeline control
-  stage_t                stage       [ReadStage:WriteStage];
+  stage_t                stage       [FirstStage:WriteStage];
 
   // Bank state
   logic   [NumBanks-1:0] bank_avail;
@@ -151,9 +155,10 @@ module ion_accum
   logic                  bag_err;
 
   // Check a read against every write still in the pipeline
-  // A pair written in the stage that reads it would return the old word, so
-  // the read waits. Rows of a bag are far enough apart that this wait only
-  // occurs where rows of a poisoned bag were never released.
+  // A pair written in the cycle that reads it would return the old word, so
+  // the read waits for every write that lands in its read cycle or later.
+  // Rows of a bag are far enough apart that this wait only occurs where rows
+  // of a poisoned bag were never released.
   logic                  entry_read;
   logic                  hazard;
 
@@ -161,7 +166,7 @@ module ion_accum
 
   always_comb begin
     hazard = 1'b0;
-    for (int unsigned index = ReadStage; index < WriteStage; index++) begin
+    for (int unsigned index = FirstStage; index <= WriteStage - ReadStage; index++) begin
       if (stage[index].valid && stage[index].row && (stage[index].bank == fill_bank) &&
           (stage[index].addr == entry.addr)) begin
         hazard = entry_read;
@@ -301,12 +306,12 @@ module ion_accum
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned index = ReadStage; index <= WriteStage; index++) begin
+      for (int unsigned index = FirstStage; index <= WriteStage; index++) begin
         stage[index] <= '0;
       end
     end else begin
-      stage[ReadStage] <= stage_in;
-      for (int unsigned index = ReadStage + 1; index <= WriteStage; index++) begin
+      stage[FirstStage] <= stage_in;
+      for (int unsigned index = FirstStage + 1; index <= WriteStage; index++) begin
         stage[index] <= stage[index-1];
       end
     end
@@ -400,7 +405,7 @@ module ion_accum
     $error("ion_accum: configuration does not match the port widths");
   end
 
-  if (MulLatency != OperandStage) begin : gen_product_check
+  if (ProductLatency != OperandStage) begin : gen_product_check
     $error("ion_accum: product and stored pair arrive in different stages");
   end
 

@@ -28,14 +28,20 @@ module ion_dequant
   localparam int unsigned InDepth = 4;
 
   // Every entry issued is owed a place in the output queue, which has one for
-  // each stage from the operand register to the adders' output. A group that
-  // leaves returns its credit in the same cycle and results bypass an empty
-  // queue, so that this depth keeps one group per cycle flowing.
-  localparam int unsigned InfoDepth = MulLatency + AddLatency;
-  localparam int unsigned OutDepth = 1 + InfoDepth;
+  // each stage from the multipliers' first register to the adders' output. A
+  // group that leaves returns its credit in the same cycle and results bypass
+  // an empty queue, so that this depth keeps one group per cycle flowing. The
+  // multipliers register the head entry's operands themselves, because a
+  // register of the unit's own would add a seventh place and take the queue
+  // past the size that flops may hold.
+  localparam int unsigned InfoDepth = WideMulLatency + AddLatency;
+  localparam int unsigned OutDepth = InfoDepth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned InCountWidth = $clog2(InDepth + 1);
+
+  // Arrays of flops stay under this size, and larger ones go to macros
+  localparam int unsigned FlopArrayBits = 4096;
 
   typedef logic [RowBeatWidth-1:0] beat_t;
   typedef logic [CreditWidth-1:0] credit_t;
@@ -231,44 +237,27 @@ module ion_dequant
 
   // Select the group's codes and widen them
   logic     [HalfWidth-1:0] codes;
-  element_t                 operand_code_next[NumLanes];
+  element_t                 lane_code[NumLanes];
 
   assign codes = half ? head.data[HalfWidth+:HalfWidth] : head.data[HalfWidth-1:0];
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_code
-    assign operand_code_next[lane] = code_to_bf16(codes[lane*CodeWidth+:CodeWidth]);
+    assign lane_code[lane] = code_to_bf16(codes[lane*CodeWidth+:CodeWidth]);
   end
 
-  // Operand register
-  logic     operand_valid;
-  fp_t      operand_scale;
-  element_t operand_code   [NumLanes];
-  element_t operand_element[NumLanes];
-  info_t    operand_info;
+  // Collect the group's fields
+  info_t issue_info;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      operand_valid <= 1'b0;
-    end else begin
-      operand_valid <= issue;
-    end
-  end
-
-  // Load the operands in every cycle, so that ready drives no enable of theirs
-  always_ff @(posedge clk) begin
-    operand_scale      <= head.scale;
-    operand_info.kind  <= head.kind;
-    operand_info.bias  <= head.bias;
-    operand_info.group <= head.group + beat_t'(half);
-    operand_info.err   <= head.err;
-    operand_info.tok   <= head.tok;
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      operand_code[lane]    <= operand_code_next[lane];
-      operand_element[lane] <= head.data[lane*ElementWidth+:ElementWidth];
-    end
+  always_comb begin
+    issue_info.kind  = head.kind;
+    issue_info.bias  = head.bias;
+    issue_info.group = head.group + beat_t'(half);
+    issue_info.err   = head.err;
+    issue_info.tok   = head.tok;
   end
 
   // Carry the group's fields beside the lanes
+  // They load in every cycle, so that ready drives no enable of theirs.
   logic  [InfoDepth-1:0] info_valid;
   info_t                 info       [InfoDepth];
 
@@ -276,12 +265,12 @@ module ion_dequant
     if (!rst_n) begin
       info_valid <= '0;
     end else begin
-      info_valid <= {info_valid[InfoDepth-2:0], operand_valid};
+      info_valid <= {info_valid[InfoDepth-2:0], issue};
     end
   end
 
   always_ff @(posedge clk) begin
-    info[0] <= operand_info;
+    info[0] <= issue_info;
     for (int stage = 1; stage < InfoDepth; stage++) begin
       info[stage] <= info[stage-1];
     end
@@ -306,10 +295,10 @@ module ion_dequant
     ) u_mul (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (operand_valid),
-        .a        (operand_scale),
-        .b        (operand_code[lane]),
-        .in_side  (operand_element[lane]),
+        .in_valid (issue),
+        .a        (head.scale),
+        .b        (lane_code[lane]),
+        .in_side  (head.data[lane*ElementWidth+:ElementWidth]),
         .out_valid(product_valid[lane]),
         .prod     (product[lane]),
         .rem      (product_rem[lane]),
@@ -323,7 +312,7 @@ module ion_dequant
         .rst_n    (rst_n),
         .in_valid (product_valid[lane]),
         .a        (product[lane]),
-        .b        (info[MulLatency-1].bias),
+        .b        (info[WideMulLatency-1].bias),
         .in_side  (product_element[lane]),
         .out_valid(lane_valid[lane]),
         .sum      (lane_sum[lane]),
@@ -374,6 +363,10 @@ module ion_dequant
 
   if (NumLanes != Lanes || !Cfg.quant) begin : gen_cfg_check
     $error("ion_dequant: configuration does not match the package widths");
+  end
+
+  if (OutDepth * $bits(ion_grp_t) >= FlopArrayBits) begin : gen_queue_check
+    $error("ion_dequant: output queue of %0d groups is too large for flops", OutDepth);
   end
 
 `ifndef SYNTHESIS
@@ -459,7 +452,7 @@ module ion_dequant
     end
   end
 
-  assign inflight = 32'(operand_valid) + 32'($countones(info_valid));
+  assign inflight = 32'($countones(info_valid));
 
   // Handshakes hold until taken
   ion_dequant_rel_known :
@@ -520,7 +513,7 @@ module ion_dequant
 
   ion_dequant_lanes_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    product_valid == {NumLanes{info_valid[MulLatency-1]}} && lane_valid == {NumLanes{result_valid}})
+    product_valid == {NumLanes{info_valid[WideMulLatency-1]}} && lane_valid == {NumLanes{result_valid}})
   else $error("ion_dequant: lane results out of step with their fields");
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_rem_check

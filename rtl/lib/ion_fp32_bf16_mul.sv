@@ -76,19 +76,52 @@ module ion_fp32_bf16_mul
   typedef logic [RemSpan-1:0] rem_span_t;
   typedef logic [RemZeroWidth-1:0] rem_zero_t;
 
+  // Partial products reduced to a sum row and a carry row
   typedef struct packed {
     logic       is_nan;
     logic       is_inf;
     logic       is_zero;
     logic       sign;
-    product_t   product;
+    product_t   sum_row;
+    product_t   carry_row;
     zero_sum_t  zeros;
     exp_calc_t  exponent;
     scale_t     scale;
     exp_calc_t  rem_exponent;
     rem_shift_t rem_shift;
     rem_shift_t rem_shift_carried;
-  } product_stage_t;
+  } row_stage_t;
+
+  // Normalized product and its rounding decisions
+  typedef struct packed {
+    logic       is_nan;
+    logic       is_inf;
+    logic       is_zero;
+    logic       sign;
+    sig_t       upper;
+    low_t       low;
+    logic       round_up;
+    exp_calc_t  result_exp;
+    logic       underflow;
+    frac_t      scaled_frac;
+    logic       sub_round_up;
+    logic       sub_inexact;
+    exp_calc_t  rem_exponent;
+    rem_shift_t rem_shift;
+  } norm_stage_t;
+
+  // Sum and carry of three rows
+  typedef struct packed {
+    product_t sum;
+    product_t carry;
+  } compressed_t;
+
+  function automatic compressed_t compress(product_t x, product_t y, product_t z);
+    compressed_t result;
+    result.sum   = x ^ y ^ z;
+    result.carry = ((x & y) | (x & z) | (y & z)) << 1;
+    return result;
+  endfunction
 
   function automatic zero_count_t leading_zeros(sig_t sig);
     zero_count_t count;
@@ -184,40 +217,68 @@ module ion_fp32_bf16_mul
     end
   end
 
-  // Multiply significands
-  product_stage_t product_next;
+  // Form one partial product for each bit of the bf16 significand
+  product_t partial[HalfSigWidth];
 
-  always_comb begin
-    product_next.is_nan            = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
-    product_next.is_inf            = a_inf || b_inf;
-    product_next.is_zero           = a_zero || b_zero;
-    product_next.sign              = a[31] ^ b[15];
-    product_next.product           = product_t'(a_sig) * product_t'(b_sig);
-    product_next.zeros             = zeros_sum;
-    product_next.exponent          = exponent;
-    product_next.scale             = scale;
-    product_next.rem_exponent      = exponent - exp_calc_t'(RemExpOffset);
-    product_next.rem_shift         = clamp_rem_shift(exponent - exp_calc_t'(1));
-    product_next.rem_shift_carried = clamp_rem_shift(exponent);
+  for (genvar row = 0; row < HalfSigWidth; row++) begin : gen_partial
+    assign partial[row] = b_sig[row] ? (product_t'(a_sig) << row) : '0;
   end
 
-  // Register the product
-  logic           product_valid;
-  product_stage_t product_q;
-  side_t          product_side;
+  // Reduce the eight partial products to two rows
+  // The carry-propagate add is left to the next stage. Every row is taken
+  // modulo 2^32, which holds the whole product.
+  compressed_t level1 [2];
+  compressed_t level2 [2];
+  compressed_t level3;
+  compressed_t level4;
+
+  assign level1[0] = compress(partial[0], partial[1], partial[2]);
+  assign level1[1] = compress(partial[3], partial[4], partial[5]);
+  assign level2[0] = compress(level1[0].sum, level1[0].carry, level1[1].sum);
+  assign level2[1] = compress(level1[1].carry, partial[6], partial[7]);
+  assign level3    = compress(level2[0].sum, level2[0].carry, level2[1].sum);
+  assign level4    = compress(level3.sum, level3.carry, level2[1].carry);
+
+  // Collect the first stage
+  row_stage_t row_next;
+
+  always_comb begin
+    row_next.is_nan            = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
+    row_next.is_inf            = a_inf || b_inf;
+    row_next.is_zero           = a_zero || b_zero;
+    row_next.sign              = a[31] ^ b[15];
+    row_next.sum_row           = level4.sum;
+    row_next.carry_row         = level4.carry;
+    row_next.zeros             = zeros_sum;
+    row_next.exponent          = exponent;
+    row_next.scale             = scale;
+    row_next.rem_exponent      = exponent - exp_calc_t'(RemExpOffset);
+    row_next.rem_shift         = clamp_rem_shift(exponent - exp_calc_t'(1));
+    row_next.rem_shift_carried = clamp_rem_shift(exponent);
+  end
+
+  // Register the partial product rows
+  logic       row_valid;
+  row_stage_t row_q;
+  side_t      row_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_valid <= 1'b0;
+      row_valid <= 1'b0;
     end else begin
-      product_valid <= in_valid;
+      row_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    product_q    <= product_next;
-    product_side <= in_side;
+    row_q    <= row_next;
+    row_side <= in_side;
   end
+
+  // Add the two rows
+  product_t product;
+
+  assign product = row_q.sum_row + row_q.carry_row;
 
   // Normalize the exact product so that its leading one is the top bit
   product_t  shifted;
@@ -225,66 +286,109 @@ module ion_fp32_bf16_mul
   product_t  normalized;
   exp_calc_t result_exp;
 
-  assign shifted    = product_q.product << product_q.zeros;
+  assign shifted    = product << row_q.zeros;
   assign carry      = shifted[ProductWidth-1];
   assign normalized = carry ? shifted : {shifted[ProductWidth-2:0], 1'b0};
-  assign result_exp = product_q.exponent + exp_calc_t'(carry);
+  assign result_exp = row_q.exponent + exp_calc_t'(carry);
+
+  // Decide the rounding of a normal product
+  sig_t upper;
+  low_t low;
+  logic round_up;
+
+  assign upper    = normalized[ProductWidth-1-:SigWidth];
+  assign low      = normalized[LowWidth-1:0];
+  assign round_up = low[LowWidth-1] && ((|low[LowWidth-2:0]) || upper[0]);
+
+  // Scale a subnormal product and decide its rounding
+  scaled_t scaled;
+  frac_t   scaled_frac;
+  logic    sub_round_bit;
+  logic    sub_sticky_bit;
+
+  assign scaled         = scaled_t'(product) << row_q.scale;
+  assign scaled_frac    = scaled[ScaleFraction+:FracWidth];
+  assign sub_round_bit  = scaled[ScaleFraction-1];
+  assign sub_sticky_bit = |scaled[ScaleFraction-2:0];
+
+  // Collect the second stage
+  norm_stage_t norm_next;
+
+  always_comb begin
+    norm_next.is_nan       = row_q.is_nan;
+    norm_next.is_inf       = row_q.is_inf;
+    norm_next.is_zero      = row_q.is_zero;
+    norm_next.sign         = row_q.sign;
+    norm_next.upper        = upper;
+    norm_next.low          = low;
+    norm_next.round_up     = round_up;
+    norm_next.result_exp   = result_exp;
+    norm_next.underflow    = (result_exp <= exp_calc_t'(0));
+    norm_next.scaled_frac  = scaled_frac;
+    norm_next.sub_round_up = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
+    norm_next.sub_inexact  = sub_round_bit || sub_sticky_bit;
+    norm_next.rem_exponent = row_q.rem_exponent + exp_calc_t'(carry);
+    norm_next.rem_shift    = carry ? row_q.rem_shift_carried : row_q.rem_shift;
+  end
+
+  // Register the normalized product
+  // A multiplier built without the remainder leaves its fields unread
+  logic        norm_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  norm_stage_t norm_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  side_t       norm_side;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid <= 1'b0;
+    end else begin
+      norm_valid <= row_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    norm_q    <= norm_next;
+    norm_side <= row_side;
+  end
 
   // Round a normal product
   // The significand and its increment are formed side by side. A carry out
   // of the increment leaves a zero fraction one binade up.
-  sig_t                   upper;
-  low_t                   low;
-  logic                   round_up;
   logic      [SigWidth:0] upper_next;
   exp_calc_t              normal_exp;
   frac_t                  normal_frac;
 
-  assign upper = normalized[ProductWidth-1-:SigWidth];
-  assign low = normalized[LowWidth-1:0];
-  assign round_up = low[LowWidth-1] && ((|low[LowWidth-2:0]) || upper[0]);
-  assign upper_next = {1'b0, upper} + (SigWidth + 1)'(1);
-  assign normal_exp = result_exp + exp_calc_t'(round_up && upper_next[SigWidth]);
-  assign normal_frac = round_up ? upper_next[FracWidth-1:0] : upper[FracWidth-1:0];
+  assign upper_next  = {1'b0, norm_q.upper} + (SigWidth + 1)'(1);
+  assign normal_exp  = norm_q.result_exp + exp_calc_t'(norm_q.round_up && upper_next[SigWidth]);
+  assign normal_frac = norm_q.round_up ? upper_next[FracWidth-1:0] : norm_q.upper[FracWidth-1:0];
 
-  // Scale and round a subnormal product
+  // Round a subnormal product
   // The sum of the rounded fraction and its increment may carry into bit 23,
   // which is then the exponent's low bit of the smallest normal.
-  scaled_t               scaled;
-  frac_t                 scaled_frac;
-  logic                  sub_round_bit;
-  logic                  sub_sticky_bit;
-  logic                  sub_round_up;
-  logic    [FracWidth:0] subnormal_value;
+  logic [FracWidth:0] subnormal_value;
 
-  assign scaled = scaled_t'(product_q.product) << product_q.scale;
-  assign scaled_frac = scaled[ScaleFraction+:FracWidth];
-  assign sub_round_bit = scaled[ScaleFraction-1];
-  assign sub_sticky_bit = |scaled[ScaleFraction-2:0];
-  assign sub_round_up = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
-  assign subnormal_value = {1'b0, scaled_frac} + (FracWidth + 1)'(sub_round_up);
+  assign subnormal_value = {1'b0, norm_q.scaled_frac} + (FracWidth + 1)'(norm_q.sub_round_up);
 
   // Select the product
-  logic        underflow;
   logic        overflow;
   logic [31:0] result;
 
-  assign underflow = (result_exp <= exp_calc_t'(0));
-  assign overflow  = (normal_exp >= exp_calc_t'(ExpMax));
+  assign overflow = (normal_exp >= exp_calc_t'(ExpMax));
 
   always_comb begin
-    if (product_q.is_nan) begin
+    if (norm_q.is_nan) begin
       result = CanonicalNan;
-    end else if (product_q.is_inf) begin
-      result = {product_q.sign, ExpMax, frac_t'(0)};
-    end else if (product_q.is_zero) begin
-      result = {product_q.sign, 31'd0};
-    end else if (underflow) begin
-      result = {product_q.sign, 7'd0, subnormal_value};
+    end else if (norm_q.is_inf) begin
+      result = {norm_q.sign, ExpMax, frac_t'(0)};
+    end else if (norm_q.is_zero) begin
+      result = {norm_q.sign, 31'd0};
+    end else if (norm_q.underflow) begin
+      result = {norm_q.sign, 7'd0, subnormal_value};
     end else if (overflow) begin
-      result = {product_q.sign, ExpMax, frac_t'(0)};
+      result = {norm_q.sign, ExpMax, frac_t'(0)};
     end else begin
-      result = {product_q.sign, normal_exp[ExpWidth-1:0], normal_frac};
+      result = {norm_q.sign, normal_exp[ExpWidth-1:0], normal_frac};
     end
   end
 
@@ -293,13 +397,13 @@ module ion_fp32_bf16_mul
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= product_valid;
+      out_valid <= norm_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     prod     <= result;
-    out_side <= product_side;
+    out_side <= norm_side;
   end
 
   // Remainder of the rounded product
@@ -310,11 +414,9 @@ module ion_fp32_bf16_mul
     low_t      count;
     logic      rem_sign;
     rem_zero_t count_zeros;
-    logic      sub_inexact;
 
-    assign count       = round_up ? -low : low;
-    assign rem_sign    = product_q.sign ^ round_up;
-    assign sub_inexact = sub_round_bit || sub_sticky_bit;
+    assign count    = norm_q.round_up ? -norm_q.low : norm_q.low;
+    assign rem_sign = norm_q.sign ^ norm_q.round_up;
 
     // A remainder count of 128 is the only one with its top bit set
     always_comb begin
@@ -334,19 +436,17 @@ module ion_fp32_bf16_mul
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign count_normalized = count << count_zeros;
-    assign rem_exp = product_q.rem_exponent + exp_calc_t'(carry) - exp_calc_t'(count_zeros);
+    assign rem_exp = norm_q.rem_exponent - exp_calc_t'(count_zeros);
 
     // Scale and round a subnormal remainder
-    rem_shift_t rem_shift;
-    rem_span_t  rem_scaled;
-    frac_t      rem_frac;
-    logic       rem_round_bit;
-    logic       rem_sticky_bit;
-    logic       rem_round_up;
-    frac_t      rem_subnormal;
+    rem_span_t rem_scaled;
+    frac_t     rem_frac;
+    logic      rem_round_bit;
+    logic      rem_sticky_bit;
+    logic      rem_round_up;
+    frac_t     rem_subnormal;
 
-    assign rem_shift = carry ? product_q.rem_shift_carried : product_q.rem_shift;
-    assign rem_scaled = rem_span_t'(count) << rem_shift;
+    assign rem_scaled = rem_span_t'(count) << norm_q.rem_shift;
     assign rem_frac = rem_scaled[LowWidth+:FracWidth];
     assign rem_round_bit = rem_scaled[LowWidth-1];
     assign rem_sticky_bit = |rem_scaled[LowWidth-2:0];
@@ -360,10 +460,10 @@ module ion_fp32_bf16_mul
     // product is within 2^-150 of the exact one, so its remainder rounds to
     // a zero that keeps the sign of the dropped part.
     always_comb begin
-      if (product_q.is_nan || product_q.is_inf || product_q.is_zero) begin
+      if (norm_q.is_nan || norm_q.is_inf || norm_q.is_zero) begin
         remainder = '0;
-      end else if (underflow) begin
-        remainder = {sub_inexact && (product_q.sign ^ sub_round_up), 31'd0};
+      end else if (norm_q.underflow) begin
+        remainder = {norm_q.sub_inexact && (norm_q.sign ^ norm_q.sub_round_up), 31'd0};
       end else if (overflow || (count == '0)) begin
         remainder = '0;
       end else if (rem_exp <= exp_calc_t'(0)) begin
@@ -397,8 +497,8 @@ module ion_fp32_bf16_mul
   logic valid_expected;
   logic inputs_known;
 
-  assign valid_expected = $past(in_valid && rst_n, MulLatency) && $past(rst_n);
-  assign inputs_known   = $past(!$isunknown({a, b}), MulLatency);
+  assign valid_expected = $past(in_valid && rst_n, WideMulLatency) && $past(rst_n);
+  assign inputs_known   = $past(!$isunknown({a, b}), WideMulLatency);
 
   ion_out_valid_known :
   assert property (!$isunknown(out_valid));
@@ -421,9 +521,9 @@ module ion_fp32_bf16_mul
   assert property (out_valid && (prod[30:23] == ExpMax) |-> rem == '0);
 
   ion_subnormal_round_within_frac :
-  assert property (product_valid && !$isunknown(
-      product_q
-  ) && underflow && !product_q.is_zero |-> product_q.scale <= scale_t'(ScaleMax));
+  assert property (row_valid && !$isunknown(
+      row_q
+  ) && norm_next.underflow && !row_q.is_zero |-> row_q.scale <= scale_t'(ScaleMax));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -2,7 +2,7 @@
 
 module tb_fp32_bf16_mul;
 
-  import ion_pkg::MulLatency;
+  import ion_pkg::WideMulLatency;
 
   localparam int ResetRunLength = 16;
   localparam int ProgressStep = 25_000;
@@ -144,7 +144,7 @@ module tb_fp32_bf16_mul;
     if (out_valid != plain_valid) begin
       fail($sformatf("the two multipliers disagree on out_valid in cycle %0d", cycle));
     end
-    if (issued.size() != 0 && issued[0].cycle + MulLatency < cycle) begin
+    if (issued.size() != 0 && issued[0].cycle + WideMulLatency < cycle) begin
       issue = issued.pop_front();
       fail($sformatf("vector %0d gave no result", issue.index));
     end
@@ -159,7 +159,7 @@ module tb_fp32_bf16_mul;
     vector = vectors[issue.index];
     checked++;
     class_checked[vector.kind]++;
-    if (issue.cycle + MulLatency != cycle) begin
+    if (issue.cycle + WideMulLatency != cycle) begin
       fail($sformatf("vector %0d came after %0d cycles", issue.index, cycle - issue.cycle));
     end else if (out_side !== issue.index || plain_side !== issue.index) begin
       fail($sformatf("vector %0d carried side %h and %h", issue.index, out_side, plain_side));
