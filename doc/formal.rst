@@ -101,6 +101,31 @@ Results
      - BMC
      - 20 cycles
      - pass
+   * - ``ion_rob_q-order``
+     - ``ion_rob`` (build Q)
+     - 4 tags on 2 IDs, 16 buffer beats, 4 release entries, Q8 rows of 4 to 7
+       groups
+     - BMC
+     - 14 cycles
+     - pass
+   * - ``ion_rob_q-data``
+     - ``ion_rob`` (build Q)
+     - as above
+     - BMC
+     - 14 cycles
+     - pass
+   * - ``ion_rob_q-progress``
+     - ``ion_rob`` (build Q)
+     - as above
+     - BMC
+     - 17 cycles
+     - pass
+   * - ``ion_rob_q-reach``
+     - ``ion_rob`` (build Q)
+     - as above
+     - cover
+     - 16 cycles
+     - every cover reached
    * - ``ion_vermgr-hold``, ``-commit``, ``-queue``
      - ``ion_vermgr``
      - 4 tables, 4 job slots, 4 events
@@ -223,6 +248,79 @@ time budget of ``make formal``. A 16-beat read fills the buffer within the
 depth of ``progress``, but no run within these depths returns and releases
 more than a few reads.
 
+Reorder buffer in build Q
+-------------------------
+
+In build Q the reorder buffer holds a Q8 row back until every beat of it has
+arrived, releases its last beat first and then the other beats in order. The
+wrapper ``ion_rob_q_fv`` instantiates ``ion_rob`` with ``quant`` set and the
+sizes of the build S proofs. It feeds requests that hold until taken, in any
+mix of tokens, bfloat16 reads of 1 to 16 beats and Q8 rows of 4 to 7 groups
+(3 or 4 read beats, with ``D mod 32`` either 0 or 16). A Q8 row is one read or
+is split after any of its beats, and the second read is the next request,
+whenever it comes, with the same token fields and the rest of the row's beats.
+Memory returns beats in order within an ID and in any order across IDs, with
+any response code on either read of a split row.
+
+The wrapper follows one request chosen by the solver, a whole Q8 row when it
+picks the first read of one. It counts the units released ahead of it, the
+beats that memory returned for both of its reads and the error of each read,
+and keeps a mask of the row beats released so far, so a beat that leaves twice
+or not at all fails a check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``order``
+     - Nothing leaves that was not requested. The followed request leaves
+       with its own token fields, and a Q8 row leaves only after every beat of
+       both its reads has returned, with beat ``G >> 1`` first and then beats
+       0 to ``(G >> 1) - 1``, each exactly once. The RTL's own Q8 checks hold
+       on every row: the first release reads the row's last slot once every
+       slot of the row is written, a row opens with its last beat, the rest
+       follow with nothing between them, no beat stays reserved once every
+       tag is free, and a joined tail tag is outstanding when it is freed.
+     - ``ion_rob_q8_lead_slot``, ``ion_rob_q8_row_arrived``,
+       ``ion_rob_q8_last_first``, ``ion_rob_q8_beat_order``,
+       ``ion_rob_q8_beats_idle``, ``ion_rob_q8_joined_live``, and
+       ``ion_rob_release_data`` in the unit testbench for the followed row
+   * - ``data``
+     - Each released beat of the followed request carries the data that
+       memory returned for that beat of its own read, and the error flag of
+       that read, so the two reads of a split row can differ.
+     - ``ion_rob_release_data`` in the unit testbench
+   * - ``progress``
+     - Once the followed request is the oldest and all its beats have
+       returned, it releases a unit at least every 4 cycles while the
+       consumer is ready. A wait of 3 cycles is reached, so the bound is
+       tight.
+     - ``ion_rob_release_progress`` (no release gap of 4 cycles or more while
+       a complete entry waits)
+   * - ``reach``
+     - Covers that the depths above release a whole unsplit row, a row split
+       before its last beat with an error on the second read only, a row
+       whose second read holds only the last beat with an error on the first
+       read only, a whole 4-beat row, a first release with the buffer full,
+       and a wait of 3 cycles.
+     - none
+
+The RTL states its Q8 checks as single expressions, but they sit with the
+other concurrent assertions inside the ``ifndef SYNTHESIS`` block and read
+shadow state declared there, so the proof front end cannot read them. The
+wrapper keeps the same shadow state and restates each check under the same
+name as an immediate assertion. The unit testbench runs the RTL's own form in
+the build Q tests, and its scoreboard checks every released Q8 beat against
+the reads that memory returned, which raises ``ion_rob_release_data`` on a
+beat that is early, out of order, repeated or missing.
+
+All four tasks are bounded. At 14 cycles a whole row of 3 read beats is
+released, split or not. A whole row of 4 read beats needs 16 cycles, which
+``reach`` shows but ``order`` and ``data`` do not check within the time
+budget. Each further cycle of depth costs about three times as long.
+
 Version manager
 ---------------
 
@@ -330,6 +428,8 @@ Limits
 
 - The read tracker's ``data`` and ``progress`` proofs are bounded, and its
   ``return`` proof is unbounded only when run on request, as stated above.
+- The build Q reorder buffer proofs are bounded at 14 to 17 cycles and check
+  whole Q8 rows of 3 read beats only, as stated above.
 - The read tracker is proved with 4 tags on 2 IDs and 16 buffer beats, the
   smallest buffer that holds one 16-beat read. Larger sizes (8 tags on 4 IDs,
   32 beats) left the bounded tasks at about 11 cycles within the budget.

@@ -1,0 +1,35 @@
+[tasks]
+order
+data
+progress
+reach
+
+[options]
+order: mode bmc
+order: depth 14
+data: mode bmc
+data: depth 14
+progress: mode bmc
+progress: depth 17
+reach: mode cover
+reach: depth 16
+
+[engines]
+order: abc bmc3
+data: abc bmc3
+progress: abc bmc3
+reach: smtbmc bitwuzla
+
+[script]
+order: read_slang -D SYNTHESIS -D ION_FV_ORDER ion_pkg.sv ion_fifo.sv ion_ram_1r1w.sv ion_rob.sv ion_rob_q_fv.sv --top ion_rob_q_fv
+data: read_slang -D SYNTHESIS -D ION_FV_DATA ion_pkg.sv ion_fifo.sv ion_ram_1r1w.sv ion_rob.sv ion_rob_q_fv.sv --top ion_rob_q_fv
+progress: read_slang -D SYNTHESIS -D ION_FV_PROGRESS ion_pkg.sv ion_fifo.sv ion_ram_1r1w.sv ion_rob.sv ion_rob_q_fv.sv --top ion_rob_q_fv
+reach: read_slang -D SYNTHESIS -D ION_FV_COVER ion_pkg.sv ion_fifo.sv ion_ram_1r1w.sv ion_rob.sv ion_rob_q_fv.sv --top ion_rob_q_fv
+prep -top ion_rob_q_fv
+
+[files]
+../../rtl/ion_pkg.sv
+../../rtl/lib/ion_fifo.sv
+../../rtl/lib/ion_ram_1r1w.sv
+../../rtl/ion_rob.sv
+ion_rob_q_fv.sv
