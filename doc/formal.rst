@@ -101,10 +101,16 @@ Results
      - BMC
      - 20 cycles
      - pass
-   * - ``ion_rob_q-order``
+   * - ``ion_rob_q-stream``
      - ``ion_rob`` (build Q)
      - 4 tags on 2 IDs, 16 buffer beats, 4 release entries, Q8 rows of 4 to 7
        groups
+     - k-induction
+     - 2, unbounded
+     - pass
+   * - ``ion_rob_q-order``
+     - ``ion_rob`` (build Q)
+     - as above
      - BMC
      - 14 cycles
      - pass
@@ -274,17 +280,22 @@ or not at all fails a check.
    * - Task
      - Properties
      - Simulation form
+   * - ``stream``
+     - Every Q8 row leaves as beat ``G >> 1`` first, then beats 0 to
+       ``(G >> 1) - 1`` in order, each once, with no other unit between them
+       and with the token fields of its own row. This holds for every row,
+       not only a followed one.
+     - ``ion_rob_q8_last_first``, ``ion_rob_q8_beat_order``, and
+       ``ion_rob_release_data`` in the unit testbench for the token fields
    * - ``order``
      - Nothing leaves that was not requested. The followed request leaves
        with its own token fields, and a Q8 row leaves only after every beat of
        both its reads has returned, with beat ``G >> 1`` first and then beats
        0 to ``(G >> 1) - 1``, each exactly once. The RTL's own Q8 checks hold
        on every row: the first release reads the row's last slot once every
-       slot of the row is written, a row opens with its last beat, the rest
-       follow with nothing between them, no beat stays reserved once every
-       tag is free, and a joined tail tag is outstanding when it is freed.
+       slot of the row is written, no beat stays reserved once every tag is
+       free, and a joined tail tag is outstanding when it is freed.
      - ``ion_rob_q8_lead_slot``, ``ion_rob_q8_row_arrived``,
-       ``ion_rob_q8_last_first``, ``ion_rob_q8_beat_order``,
        ``ion_rob_q8_beats_idle``, ``ion_rob_q8_joined_live``, and
        ``ion_rob_release_data`` in the unit testbench for the followed row
    * - ``data``
@@ -316,10 +327,21 @@ the build Q tests, and its scoreboard checks every released Q8 beat against
 the reads that memory returned, which raises ``ion_rob_release_data`` on a
 beat that is early, out of order, repeated or missing.
 
-All four tasks are bounded. At 14 cycles a whole row of 3 read beats is
+For ``stream`` the wrapper lists the queue words still to be released in
+order (the read-ahead, the word being read and the release queue) and states
+the invariants that carry the induction step: the queue and read-ahead
+pointers agree with their fill levels, every word has the shape of its kind,
+the first part of a split row is followed by its second part or by the open
+request pair, and the head word continues the row that the output register
+and the released units leave open. The order of release is therefore proved
+for any run.
+
+The other tasks are bounded. At 14 cycles a whole row of 3 read beats is
 released, split or not. A whole row of 4 read beats needs 16 cycles, which
 ``reach`` shows but ``order`` and ``data`` do not check within the time
-budget. Each further cycle of depth costs about three times as long.
+budget. Each further cycle of depth costs about three times as long. A read
+released after a Q8 row needs 15 cycles, so a fault in the slot that release
+moves on to after a row is beyond the depth of ``data``.
 
 Version manager
 ---------------
@@ -428,8 +450,9 @@ Limits
 
 - The read tracker's ``data`` and ``progress`` proofs are bounded, and its
   ``return`` proof is unbounded only when run on request, as stated above.
-- The build Q reorder buffer proofs are bounded at 14 to 17 cycles and check
-  whole Q8 rows of 3 read beats only, as stated above.
+- Of the build Q reorder buffer proofs, only the order of release is
+  unbounded. Arrival, data and progress are bounded at 14 to 17 cycles and
+  check whole Q8 rows of 3 read beats only, as stated above.
 - The read tracker is proved with 4 tags on 2 IDs and 16 buffer beats, the
   smallest buffer that holds one 16-beat read. Larger sizes (8 tags on 4 IDs,
   32 beats) left the bounded tasks at about 11 cycles within the budget.

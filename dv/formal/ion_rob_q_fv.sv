@@ -362,16 +362,17 @@ module ion_rob_q_fv
   end
 
   // Shadow state of the RTL's Q8 checks
-  slot_t             row_slot_q      [Tags];
-  logic  [Beats-1:0] slot_written_q;
-  logic  [ Tags-1:0] tag_live_q;
-  logic              row_open_q;
-  beat_t             row_next_q;
-  beat_t             row_open_last_q;
-  beat_t             head_row_last;
-  slot_t             head_row_slot;
-  beat_t             rel_row_last;
-  logic              rel_q8;
+  slot_t                row_slot_q      [Tags];
+  logic     [Beats-1:0] slot_written_q;
+  logic     [ Tags-1:0] tag_live_q;
+  logic                 row_open_q;
+  beat_t                row_next_q;
+  beat_t                row_open_last_q;
+  ion_tok_t             row_tok_q;
+  beat_t                head_row_last;
+  slot_t                head_row_slot;
+  beat_t                rel_row_last;
+  logic                 rel_q8;
 
   assign head_row_last = beat_t'(u_dut.head.tok.row_beats >> 1);
   assign head_row_slot = row_slot_q[u_dut.head.tag];
@@ -401,6 +402,7 @@ module ion_rob_q_fv
       row_open_q      <= 1'b0;
       row_next_q      <= '0;
       row_open_last_q <= '0;
+      row_tok_q       <= '0;
     end else begin
       if (u_dut.write_valid_q) begin
         slot_written_q[u_dut.write_addr_q] <= 1'b1;
@@ -422,6 +424,7 @@ module ion_rob_q_fv
           row_open_q      <= 1'b1;
           row_next_q      <= '0;
           row_open_last_q <= rel_row_last;
+          row_tok_q       <= rel_o.tok;
         end else if (row_next_q + beat_t'(1) == row_open_last_q) begin
           row_open_q <= 1'b0;
         end else begin
@@ -430,6 +433,239 @@ module ion_rob_q_fv
       end
     end
   end
+
+`ifdef ION_FV_STREAM
+  // Queue words still to release, oldest first: the read-ahead, the word being read, the queue
+  localparam int unsigned QueueDepth = Cfg.release_depth;
+  localparam int unsigned AheadDepth = 3;
+  localparam int unsigned PipeDepth = AheadDepth + 1 + QueueDepth;
+
+  typedef struct packed {
+    ion_tok_t tok;
+    tag_t     tag;
+    beat_t    last_beat;
+  } entry_t;
+
+  typedef struct packed {
+    logic  lead;
+    logic  joined;
+    logic  skip;
+    beat_t stop_beat;
+    slot_t lead_slot;
+  } q8_entry_t;
+
+  typedef struct packed {
+    q8_entry_t q8;
+    entry_t    entry;
+  } word_t;
+
+  word_t       pipe       [PipeDepth];
+  logic  [3:0] pipe_count;
+  word_t       pipe_last;
+  logic  [2:0] queued;
+  logic  [1:0] ahead;
+  logic        reading;
+
+  assign queued  = 3'(QueueDepth) - 3'(u_dut.free_entries_q);
+  assign ahead   = 2'(u_dut.prefetch_count);
+  assign reading = u_dut.queue_data_valid_q;
+
+  function automatic logic [1:0] ahead_index(input logic [1:0] first, input int unsigned offset);
+    return 2'((32'(first) + offset) % AheadDepth);
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < PipeDepth; index++) begin
+      pipe[index] = '0;
+      if (index < 32'(ahead)) begin
+        pipe[index] =
+            word_t'(u_dut.u_prefetch.storage[ahead_index(u_dut.u_prefetch.read_pointer, index)]);
+      end else if (reading && index == 32'(ahead)) begin
+        pipe[index] = word_t'(u_dut.u_queue.rd_data);
+      end else if (index < 32'(ahead) + 32'(reading) + 32'(queued)) begin
+        pipe[index] = word_t'(u_dut.u_queue.gen_flops.storage[u_dut.queue_read_q+2'(
+            index - 32'(ahead) - 32'(reading)
+        )]);
+      end
+    end
+    pipe_count = 4'(ahead) + 4'(reading) + 4'(queued);
+    pipe_last  = '0;
+    for (int index = 0; index < PipeDepth; index++) begin
+      if (4'(index) + 4'd1 == pipe_count) begin
+        pipe_last = pipe[index];
+      end
+    end
+  end
+
+  // Row shape of a queue word
+  function automatic logic word_q8(input word_t word);
+    return word.entry.tok.kind == TokRow && word.entry.tok.q8;
+  endfunction
+
+  function automatic beat_t word_row_last(input word_t word);
+    return beat_t'(word.entry.tok.row_beats >> 1);
+  endfunction
+
+  // A first part that the next part of its row must follow
+  function automatic logic word_open(input word_t word);
+    return word_q8(word) && word.q8.lead && word.q8.stop_beat + beat_t'(1) != word_row_last(word);
+  endfunction
+
+  function automatic logic word_legal(input word_t word);
+    if (!word_q8(word)) begin
+      return !word.q8.lead;
+    end
+    return word.entry.tok.row_beats >= 5'(GroupsMin) && word.entry.tok.row_beats <= 5'(GroupsMax)
+        && (word.q8.lead == (word.entry.tok.beat_base == '0))
+        && (word.q8.lead ? word.q8.stop_beat < word_row_last(
+        word
+    ) : word.entry.tok.beat_base + word.q8.stop_beat + beat_t'(1) == word_row_last(
+        word
+    ));
+  endfunction
+
+  // Token fields of one row, apart from the first beat of the part
+  function automatic logic same_row(input ion_tok_t left, input ion_tok_t right);
+    ion_tok_t a;
+    ion_tok_t b;
+    a           = left;
+    b           = right;
+    a.beat_base = '0;
+    b.beat_base = '0;
+    return a == b;
+  endfunction
+
+  function automatic logic word_follows(input word_t first, input word_t next);
+    if (!word_open(first) && !(word_q8(next) && !next.q8.lead)) begin
+      return 1'b1;
+    end
+    return word_open(
+        first
+    ) && word_q8(
+        next
+    ) && !next.q8.lead && next.entry.tok.beat_base == first.q8.stop_beat + beat_t'(1) && same_row(
+        first.entry.tok, next.entry.tok
+    );
+  endfunction
+
+  // Open row once the output register has left
+  logic     post_open;
+  beat_t    post_next;
+  beat_t    post_last;
+  ion_tok_t post_tok;
+
+  always_comb begin
+    post_open = row_open_q;
+    post_next = row_next_q;
+    post_last = row_open_last_q;
+    post_tok  = row_tok_q;
+    if (rel_valid_o && rel_q8) begin
+      if (!row_open_q) begin
+        post_open = 1'b1;
+        post_next = '0;
+        post_last = rel_row_last;
+        post_tok  = rel_o.tok;
+      end else if (row_next_q + beat_t'(1) == row_open_last_q) begin
+        post_open = 1'b0;
+      end else begin
+        post_next = row_next_q + beat_t'(1);
+      end
+    end
+  end
+
+  // Second part still to be requested, with a queue entry of its own
+  logic pair_entry;
+
+  assign pair_entry = pair_open_q && pair_rest_q != count_t'(1);
+
+  // Invariants that carry the induction step
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (!first_q);
+
+      // Queue and read-ahead pointers
+      assert (u_dut.free_entries_q <= 3'(QueueDepth));
+      assert (u_dut.queue_read_q == u_dut.queue_write_q - 2'(queued));
+      assert (u_dut.prefetch_count <= 2'(AheadDepth));
+      assert (32'(u_dut.prefetch_count) + 32'(reading) <= AheadDepth);
+      assert (u_dut.u_prefetch.read_pointer < 2'(AheadDepth));
+      assert (u_dut.u_prefetch.write_pointer == ahead_index(
+          u_dut.u_prefetch.read_pointer, 32'(ahead)
+      ));
+
+      // Words are legal and the parts of a split row follow each other
+      for (int index = 0; index < PipeDepth; index++) begin
+        if (4'(index) < pipe_count) begin
+          assert (word_legal(pipe[index]));
+        end
+        if (4'(index) + 4'd1 < pipe_count) begin
+          assert (word_follows(pipe[index], pipe[index+1]));
+        end
+      end
+
+      // The open request pair matches the newest word, or the open row once the pipe is empty
+      if (pair_open_q) begin
+        assert (pair_tok_q.kind == TokRow && pair_tok_q.q8);
+        assert (pair_tok_q.row_beats >= 5'(GroupsMin) && pair_tok_q.row_beats <= 5'(GroupsMax));
+        assert (pair_tok_q.beat_base != '0);
+        assert (count_t'(pair_tok_q.beat_base) + pair_rest_q
+                == count_t'(pair_tok_q.row_beats >> 1) + count_t'(1));
+      end
+      if (pipe_count != '0) begin
+        if (pair_entry) begin
+          assert (word_open(pipe_last) && pipe_last.q8.stop_beat + beat_t'(1) ==
+                  pair_tok_q.beat_base && same_row(pipe_last.entry.tok, pair_tok_q));
+        end else begin
+          assert (!word_open(pipe_last));
+        end
+      end else if (pair_entry) begin
+        assert (post_open && post_next == pair_tok_q.beat_base
+                && post_last == beat_t'(pair_tok_q.row_beats >> 1)
+                && same_row(post_tok, pair_tok_q));
+      end else begin
+        assert (!post_open);
+      end
+
+      // The head continues the open row, or starts a new one
+      if (ahead == '0) begin
+        assert (!u_dut.gen_q8.lead_done_q && u_dut.release_beat_q == '0);
+      end
+      if (pipe_count != '0) begin
+        if (word_q8(pipe[0]) && pipe[0].q8.lead && !u_dut.gen_q8.lead_done_q) begin
+          assert (!post_open && u_dut.release_beat_q == '0);
+        end else if (word_q8(pipe[0])) begin
+          assert (post_open && post_last == word_row_last(pipe[0]) && post_next ==
+                  pipe[0].entry.tok.beat_base + u_dut.release_beat_q && u_dut.release_beat_q <=
+                  pipe[0].q8.stop_beat && same_row(post_tok, pipe[0].entry.tok));
+        end else begin
+          assert (!post_open && !u_dut.gen_q8.lead_done_q);
+          if (pipe[0].entry.tok.kind != TokRow) begin
+            assert (u_dut.release_beat_q == '0);
+          end
+        end
+      end
+
+      // The released row has a legal shape
+      if (rel_valid_o && rel_q8) begin
+        assert (rel_o.tok.row_beats >= 5'(GroupsMin) && rel_o.tok.row_beats <= 5'(GroupsMax));
+      end
+      if (row_open_q) begin
+        assert (row_next_q < row_open_last_q);
+        assert (row_tok_q.kind == TokRow && row_tok_q.q8);
+        assert (row_open_last_q == beat_t'(row_tok_q.row_beats >> 1));
+        assert (row_tok_q.row_beats >= 5'(GroupsMin) && row_tok_q.row_beats <= 5'(GroupsMax));
+      end
+
+      // Properties: every Q8 row leaves as its last beat, then the rest in order, each once
+      ion_rob_q8_last_first :
+      assert (!(rel_valid_o && rel_q8 && !row_open_q) || rel_o.beat == rel_row_last);
+      ion_rob_q8_beat_order :
+      assert (!(rel_valid_o && row_open_q)
+              || (rel_q8 && rel_row_last == row_open_last_q && rel_o.beat == row_next_q));
+      ion_rob_q_row_tok : assert (!(rel_valid_o && row_open_q) || same_row(rel_o.tok, row_tok_q));
+    end
+  end
+`endif
 
   // Wait of the tracked request at the head while the consumer is ready
   logic [4:0] head_wait_q;
@@ -478,11 +714,6 @@ module ion_rob_q_fv
       assert (!(u_dut.release_read && u_dut.gen_q8.lead_pending) || row_arrived(
           slot_written_q, head_row_slot, head_row_last
       ));
-      ion_rob_q8_last_first :
-      assert (!(rel_valid_o && rel_q8 && !row_open_q) || rel_o.beat == rel_row_last);
-      ion_rob_q8_beat_order :
-      assert (!(rel_valid_o && row_open_q)
-              || (rel_q8 && rel_row_last == row_open_last_q && rel_o.beat == row_next_q));
       ion_rob_q8_beats_idle : assert (u_dut.free_tags_q != Tags || u_dut.free_beats_q == Beats);
       ion_rob_q8_joined_live :
       assert (!(u_dut.tag_freed && u_dut.out_joined) || tag_live_q[u_dut.out_tag_q+tag_t'(1)]);
