@@ -5,7 +5,7 @@
 FORMAL_PROOFS ?= \
 	ion_fifo-depth4 ion_fifo-depth3 \
 	ion_rob-order ion_rob-data ion_rob-return ion_rob-tags ion_rob-progress \
-	ion_rob_q-stream ion_rob_q-order ion_rob_q-data ion_rob_q-progress ion_rob_q-reach \
+	ion_rob_q-stream ion_rob_q-slots ion_rob_q-order ion_rob_q-data ion_rob_q-progress ion_rob_q-reach \
 	ion_vermgr-hold ion_vermgr-events ion_vermgr-commit ion_vermgr-queue \
 	ion_ctrl_fetch-progress ion_ctrl_fetch-once ion_ctrl_admit \
 	ion_memport-page ion_memport-completion

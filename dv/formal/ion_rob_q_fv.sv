@@ -511,17 +511,37 @@ module ion_rob_q_fv
     return word_q8(word) && word.q8.lead && word.q8.stop_beat + beat_t'(1) != word_row_last(word);
   endfunction
 
+  // Shapes of a word: an unsplit row, the first part of a split row (joined when its second part
+  // holds only the last beat), a second part, or a bf16 read or token
   function automatic logic word_legal(input word_t word);
+    beat_t last;
+    beat_t base;
+    beat_t stop;
+    beat_t part_last;
+    last      = word_row_last(word);
+    base      = word.entry.tok.beat_base;
+    stop      = word.q8.stop_beat;
+    part_last = word.entry.last_beat;
     if (!word_q8(word)) begin
-      return !word.q8.lead;
+      return !word.q8.lead && !word.q8.joined && !word.q8.skip && stop == part_last;
     end
-    return word.entry.tok.row_beats >= 5'(GroupsMin) && word.entry.tok.row_beats <= 5'(GroupsMax)
-        && (word.q8.lead == (word.entry.tok.beat_base == '0))
-        && (word.q8.lead ? word.q8.stop_beat < word_row_last(
-        word
-    ) : word.entry.tok.beat_base + word.q8.stop_beat + beat_t'(1) == word_row_last(
-        word
-    ));
+    if (word.entry.tok.row_beats < 5'(GroupsMin) || word.entry.tok.row_beats > 5'(GroupsMax)) begin
+      return 1'b0;
+    end
+    if (!word.q8.lead) begin
+      return base != '0 && base < last && !word.q8.joined && word.q8.skip
+          && base + part_last == last && stop + beat_t'(1) == part_last;
+    end
+    if (base != '0 || stop >= last) begin
+      return 1'b0;
+    end
+    if (word.q8.joined) begin
+      return stop + beat_t'(1) == last && part_last == stop && word.q8.skip;
+    end
+    if (stop + beat_t'(1) == last) begin
+      return part_last == last && word.q8.skip;
+    end
+    return part_last == stop && !word.q8.skip;
   endfunction
 
   // Token fields of one row, apart from the first beat of the part
@@ -665,6 +685,145 @@ module ion_rob_q_fv
       ion_rob_q_row_tok : assert (!(rel_valid_o && row_open_q) || same_row(rel_o.tok, row_tok_q));
     end
   end
+
+`ifdef ION_FV_SLOTS
+  // Tags held from the oldest to the newest, each holding the buffer slots after the one before
+  typedef logic [4:0] tag_count_t;
+  typedef logic [7:0] slot_count_t;
+
+  tag_count_t  tags_held;
+  slot_count_t slots_held;
+  tag_t        oldest_tag;
+  slot_t       oldest_slot;
+  logic        out_holds;
+  tag_count_t  out_tags;
+  tag_t        head_tag;
+  slot_count_t slots_sum;
+  tag_count_t  reads_before[PipeDepth+1];
+  logic        read_tail   [  PipeDepth];
+  logic        pipe_reads;
+
+  assign tags_held   = tag_count_t'(Tags) - tag_count_t'(u_dut.free_tags_q);
+  assign slots_held  = slot_count_t'(Beats) - slot_count_t'(u_dut.free_beats_q);
+  assign oldest_tag  = u_dut.next_tag_q - tag_t'(tags_held);
+  assign oldest_slot = u_dut.write_slot_q - slot_t'(slots_held);
+  assign out_holds   = u_dut.out_valid_q && u_dut.out_frees_q;
+  assign out_tags    = out_holds ? tag_count_t'(1) + tag_count_t'(u_dut.out_joined) : '0;
+  assign head_tag    = oldest_tag + tag_t'(out_tags);
+
+  // Tags issued after the oldest one held
+  function automatic tag_count_t tag_age(input tag_t tag);
+    tag_t age;
+    age = tag - oldest_tag;
+    return tag_count_t'(age);
+  endfunction
+
+  function automatic logic tag_held(input tag_t tag);
+    return tag_age(tag) < tags_held;
+  endfunction
+
+  // Count the tags of the queued reads ahead of each word
+  always_comb begin
+    slots_sum       = '0;
+    reads_before[0] = out_tags;
+    pipe_reads      = 1'b0;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (tag_held(tag_t'(tag))) begin
+        slots_sum = slots_sum + slot_count_t'(u_dut.tag_last_beat_q[tag]) + slot_count_t'(1);
+      end
+    end
+    for (int index = 0; index < PipeDepth; index++) begin
+      read_tail[index] = pipe[index].q8.joined && !(4'(index) + 4'd1 == pipe_count && pair_open_q);
+      reads_before[index+1] = reads_before[index];
+      if (4'(index) < pipe_count && pipe[index].entry.tok.kind == TokRow) begin
+        pipe_reads = 1'b1;
+        reads_before[index+1] = reads_before[index] + tag_count_t'(1) + tag_count_t'(read_tail[index]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (32'(u_dut.free_tags_q) <= Tags && 32'(u_dut.free_beats_q) <= Beats);
+      assert (slots_sum == slots_held);
+      if (tags_held != '0) begin
+        assert (u_dut.tag_base_q[oldest_tag] == oldest_slot);
+      end
+      for (int tag = 0; tag < Tags; tag++) begin
+        assert (tag_live_q[tag] == tag_held(tag_t'(tag)));
+        if (tag_age(tag_t'(tag)) + tag_count_t'(1) < tags_held) begin
+          assert (u_dut.tag_base_q[tag_t'(tag)+tag_t'(1)] == u_dut.tag_base_q[tag]
+                  + slot_t'(u_dut.tag_last_beat_q[tag]) + slot_t'(1));
+        end
+      end
+
+      // The output register holds the oldest tags, and the queued reads the rest in order
+      if (out_holds) begin
+        assert (u_dut.out_tag_q == oldest_tag);
+        assert (u_dut.out_size_q == 5'(u_dut.tag_last_beat_q[oldest_tag]) + 5'd1
+                + 5'(u_dut.out_joined));
+        if (u_dut.out_joined) begin
+          assert (u_dut.tag_last_beat_q[oldest_tag+tag_t'(1)] == '0);
+          assert (!(pair_open_q && pipe_count == '0));
+        end
+      end
+      assert (reads_before[PipeDepth] == tags_held);
+      for (int index = 0; index < PipeDepth; index++) begin
+        if (4'(index) < pipe_count && pipe[index].entry.tok.kind == TokRow) begin
+          assert (pipe[index].entry.tag == oldest_tag + tag_t'(reads_before[index]));
+          assert (u_dut.tag_last_beat_q[pipe[index].entry.tag] == pipe[index].entry.last_beat);
+          assert (row_slot_q[pipe[index].entry.tag] == u_dut.tag_base_q[pipe[index].entry.tag]
+                  - slot_t'(pipe[index].entry.tok.beat_base));
+          assert (u_dut.gen_q8.tag_split_q[pipe[index].entry.tag] == (word_q8(
+              pipe[index]
+          ) && pipe[index].q8.lead && (pipe[index].q8.joined || word_open(
+              pipe[index]
+          ))));
+          if (pipe[index].q8.lead) begin
+            assert (pipe[index].q8.lead_slot == u_dut.tag_base_q[pipe[index].entry.tag]
+                    + slot_t'(word_row_last(pipe[index])));
+          end
+          if (read_tail[index]) begin
+            assert (u_dut.tag_last_beat_q[pipe[index].entry.tag+tag_t'(1)] == '0);
+          end
+        end
+      end
+
+      // Release reads from the first queued read
+      if (pipe_reads) begin
+        assert (u_dut.release_slot_q == u_dut.tag_base_q[head_tag]
+                + ((pipe[0].entry.tok.kind == TokRow) ? slot_t'(u_dut.release_beat_q) : '0));
+      end else begin
+        assert (u_dut.release_slot_q == u_dut.write_slot_q);
+      end
+
+      // A joined first part waits for its tail to be issued
+      if (pair_open_q && pair_rest_q == count_t'(1)) begin
+        assert (pipe_count != '0 && word_q8(
+            pipe_last
+        ) && pipe_last.q8.lead && pipe_last.q8.joined && same_row(
+            pipe_last.entry.tok, pair_tok_q
+        ) && pipe_last.q8.stop_beat + beat_t'(1) == pair_tok_q.beat_base);
+        assert (u_dut.gen_q8.tag_split_q[pipe_last.entry.tag]
+                && !u_dut.gen_q8.row_done_q[pipe_last.entry.tag]);
+        if (pipe_count == 4'd1) begin
+          assert (!u_dut.gen_q8.lead_done_q);
+        end
+      end
+
+      // Properties: each beat is read from its own slot, and tags and beats are freed whole
+      ion_rob_q8_lead_slot :
+      assert (!(u_dut.release_read && u_dut.gen_q8.lead_pending)
+              || u_dut.release_addr == head_row_slot + slot_t'(head_row_last));
+      ion_rob_q_release_slot :
+      assert (!(u_dut.release_read && !u_dut.gen_q8.lead_pending)
+              || u_dut.release_addr == u_dut.tag_base_q[u_dut.head.tag] + slot_t'(u_dut.release_beat_q));
+      ion_rob_q8_beats_idle : assert (u_dut.free_tags_q != Tags || u_dut.free_beats_q == Beats);
+      ion_rob_q8_joined_live :
+      assert (!(u_dut.tag_freed && u_dut.out_joined) || tag_live_q[u_dut.out_tag_q+tag_t'(1)]);
+    end
+  end
+`endif
 `endif
 
   // Wait of the tracked request at the head while the consumer is ready
@@ -706,17 +865,11 @@ module ion_rob_q_fv
         end
       end
 
-      // The RTL's Q8 checks
-      ion_rob_q8_lead_slot :
-      assert (!(u_dut.release_read && u_dut.gen_q8.lead_pending)
-              || u_dut.release_addr == head_row_slot + slot_t'(head_row_last));
+      // The RTL's arrival check: the first release reads the last slot once the whole row is written
       ion_rob_q8_row_arrived :
       assert (!(u_dut.release_read && u_dut.gen_q8.lead_pending) || row_arrived(
           slot_written_q, head_row_slot, head_row_last
       ));
-      ion_rob_q8_beats_idle : assert (u_dut.free_tags_q != Tags || u_dut.free_beats_q == Beats);
-      ion_rob_q8_joined_live :
-      assert (!(u_dut.tag_freed && u_dut.out_joined) || tag_live_q[u_dut.out_tag_q+tag_t'(1)]);
 `endif
 
 `ifdef ION_FV_DATA
