@@ -44,7 +44,7 @@ Three modes are used:
   cycles and proves nothing beyond it.
 
 Every proof starts from reset, with ``rst_n`` low in the first cycle and high
-after it. A run of ``make formal`` took 2 min 54 s with two proofs at a
+after it. A run of ``make formal`` took 6 min 48 s with two proofs at a
 time on the 8-core build machine.
 
 Results
@@ -105,6 +105,12 @@ Results
      - ``ion_rob`` (build Q)
      - 4 tags on 2 IDs, 16 buffer beats, 4 release entries, Q8 rows of 4 to 7
        groups
+     - k-induction
+     - 2, unbounded
+     - pass
+   * - ``ion_rob_q-slots``
+     - ``ion_rob`` (build Q)
+     - as above
      - k-induction
      - 2, unbounded
      - pass
@@ -268,11 +274,11 @@ whenever it comes, with the same token fields and the rest of the row's beats.
 Memory returns beats in order within an ID and in any order across IDs, with
 any response code on either read of a split row.
 
-The wrapper follows one request chosen by the solver, a whole Q8 row when it
-picks the first read of one. It counts the units released ahead of it, the
-beats that memory returned for both of its reads and the error of each read,
-and keeps a mask of the row beats released so far, so a beat that leaves twice
-or not at all fails a check.
+For the bounded tasks the wrapper follows one request chosen by the solver, a
+whole Q8 row when it picks the first read of one. It counts the units released
+ahead of it, the beats that memory returned for both of its reads and the
+error of each read, and keeps a mask of the row beats released so far, so a
+beat that leaves twice or not at all fails a check.
 
 .. list-table::
    :header-rows: 1
@@ -283,21 +289,26 @@ or not at all fails a check.
    * - ``stream``
      - Every Q8 row leaves as beat ``G >> 1`` first, then beats 0 to
        ``(G >> 1) - 1`` in order, each once, with no other unit between them
-       and with the token fields of its own row. This holds for every row,
-       not only a followed one.
+       and with the token fields of its own row.
      - ``ion_rob_q8_last_first``, ``ion_rob_q8_beat_order``, and
        ``ion_rob_release_data`` in the unit testbench for the token fields
+   * - ``slots``
+     - The first release of a Q8 row reads the slot of its last beat, every
+       later release reads the slot of its own beat in its own read, no beat
+       stays reserved once every tag is free, and the tail tag of a joined
+       row is outstanding when it is freed. The ``stream`` properties hold as
+       well.
+     - ``ion_rob_q8_lead_slot``, ``ion_rob_q8_beats_idle``,
+       ``ion_rob_q8_joined_live``, and ``ion_rob_release_data`` in the unit
+       testbench for the slot of each later beat
    * - ``order``
      - Nothing leaves that was not requested. The followed request leaves
        with its own token fields, and a Q8 row leaves only after every beat of
        both its reads has returned, with beat ``G >> 1`` first and then beats
-       0 to ``(G >> 1) - 1``, each exactly once. The RTL's own Q8 checks hold
-       on every row: the first release reads the row's last slot once every
-       slot of the row is written, no beat stays reserved once every tag is
-       free, and a joined tail tag is outstanding when it is freed.
-     - ``ion_rob_q8_lead_slot``, ``ion_rob_q8_row_arrived``,
-       ``ion_rob_q8_beats_idle``, ``ion_rob_q8_joined_live``, and
-       ``ion_rob_release_data`` in the unit testbench for the followed row
+       0 to ``(G >> 1) - 1``, each exactly once. On every row, the first
+       release finds every slot of the row written.
+     - ``ion_rob_q8_row_arrived``, and ``ion_rob_release_data`` in the unit
+       testbench for the followed row
    * - ``data``
      - Each released beat of the followed request carries the data that
        memory returned for that beat of its own read, and the error flag of
@@ -325,7 +336,8 @@ wrapper keeps the same shadow state and restates each check under the same
 name as an immediate assertion. The unit testbench runs the RTL's own form in
 the build Q tests, and its scoreboard checks every released Q8 beat against
 the reads that memory returned, which raises ``ion_rob_release_data`` on a
-beat that is early, out of order, repeated or missing.
+beat that is early, out of order, repeated, missing or read from another
+slot.
 
 For ``stream`` the wrapper lists the queue words still to be released in
 order (the read-ahead, the word being read and the release queue) and states
@@ -333,15 +345,18 @@ the invariants that carry the induction step: the queue and read-ahead
 pointers agree with their fill levels, every word has the shape of its kind,
 the first part of a split row is followed by its second part or by the open
 request pair, and the head word continues the row that the output register
-and the released units leave open. The order of release is therefore proved
-for any run.
+and the released units leave open. ``slots`` adds the tags and buffer slots
+to that list. The tags held run in issue order from the oldest, each tag's
+slots start where the previous tag's end, the output register and the queued
+reads hold these tags in order, a joined first part waits with its row not
+complete until its tail is issued, and the release slot is the first queued
+read's base plus the beats it has released. With these invariants both tasks
+hold for any run.
 
-The other tasks are bounded. At 14 cycles a whole row of 3 read beats is
-released, split or not. A whole row of 4 read beats needs 16 cycles, which
-``reach`` shows but ``order`` and ``data`` do not check within the time
-budget. Each further cycle of depth costs about three times as long. A read
-released after a Q8 row needs 15 cycles, so a fault in the slot that release
-moves on to after a row is beyond the depth of ``data``.
+``order``, ``data`` and ``progress`` are bounded. At 14 cycles a whole row of
+3 read beats is released, split or not. A whole row of 4 read beats needs 16
+cycles, which ``reach`` shows but ``order`` and ``data`` do not check within
+the time budget. Each further cycle of depth costs about three times as long.
 
 Version manager
 ---------------
@@ -450,9 +465,12 @@ Limits
 
 - The read tracker's ``data`` and ``progress`` proofs are bounded, and its
   ``return`` proof is unbounded only when run on request, as stated above.
-- Of the build Q reorder buffer proofs, only the order of release is
-  unbounded. Arrival, data and progress are bounded at 14 to 17 cycles and
-  check whole Q8 rows of 3 read beats only, as stated above.
+- Of the build Q reorder buffer proofs, the order of release and the slot
+  that each beat is read from are unbounded. Arrival, data and progress are
+  bounded at 14 to 17 cycles and check whole Q8 rows of 3 read beats only, as
+  stated above. An unbounded arrival or progress proof needs the return map
+  of the build S ``return_induction`` task extended to Q8 rows, which has
+  not been written.
 - The read tracker is proved with 4 tags on 2 IDs and 16 buffer beats, the
   smallest buffer that holds one 16-beat read. Larger sizes (8 tags on 4 IDs,
   32 beats) left the bounded tasks at about 11 cycles within the budget.

@@ -126,7 +126,7 @@ Each figure below was measured by the make target named with it, on an
 | Bit-exact agreement of the design with the reference model and with the independent NumPy replay | every element | every element | `make test` (top-level tests, `py-replay-*`) |
 | Binary32 adder and bf16 multiplier against Berkeley SoftFloat | 404,794 vectors, no mismatch | no mismatch | `make test` (`fp32_add`) |
 | Merge cycles per beat of a bag of n rows, steady state, n = 1 to 8 | 1.00, 2.00, 3.00, 4.00, 4.96, 6.00, 7.00, 8.00 | min(n, 8) | `make test` (`test-accmerge`) |
-| Formal proofs at reduced sizes | 16 of 16 pass, 13 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles | all pass | `make formal` |
+| Formal proofs at reduced sizes | 22 of 22 pass, 15 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles, build Q's Q8 arrival, data and progress proofs bounded at 14, 14 and 17 cycles, and one cover task | all pass | `make formal` |
 | Line and branch coverage of `rtl/`, and cover points | 100.0% of lines (1,231 of 1,231), 99.5% of branches (786 of 790), 161 of 161 cover points | 90%, 90%, every point | `make coverage` |
 | Mutants killed by the unit tests | 40 of 40 killed, 30 of the first table and 10 of the second | all but at most two | `make mutants` |
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 80 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -58.2 ps over 186 endpoints | met | `make synth` |
@@ -181,6 +181,8 @@ macros are placeholders, so this changes no real layout.
   (`make formal FORMAL_PROOFS=ion_rob-return_induction FORMAL_TIMEOUT=600`). The
   fetch progress bound is stated in turns, not cycles, and the memory port's
   completion proof allows 4 write bursts in flight where the port accepts 32.
+  In build Q the release order of Q8 rows and the slot of each beat are proved
+  by induction, but arrival, data and progress only to 14, 14 and 17 cycles.
 - In the traffic test, a job whose outcome fits two versions and that issued no
   row read has no version to compare (16 of 24 such jobs on seed 73), and the
   read order check shows that each job read an allowed version no older than
