@@ -172,9 +172,10 @@ pnr-gate-smoke: $(PNR_OUT)/ion_top/synth/done
 pnr-gate-reset: $(PNR_OUT)/ion_top/synth/done
 	@$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
-# Run every mutant of both tables against its unit's own test
+# Run every mutant of the three tables against its unit's own test
 mutants: venv
 	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants.tsv dv/mutants/mutants_focus.tsv \
+		dv/mutants/mutants_q.tsv \
 		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV)
 
 clean:
