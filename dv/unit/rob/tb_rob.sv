@@ -95,6 +95,7 @@ module tb_rob;
     env.stimulus.jobs_made = 0;
     env.generate_more = 1'b1;
     env.force_rel_ready = 1'b0;
+    env.rel_grants = 0;
     env.hold_memory = 1'b0;
     env.clear_stats();
   endtask
@@ -159,6 +160,96 @@ module tb_rob;
       env.report($sformatf("%s: %0d in %0d cycles, below %0d%%", what, count, span, percent));
     end
   endfunction
+
+  // Reset while a Q8 row's last beat has left and the rest of the row is held back
+  // Round 0 uses unsplit rows, round 1 split rows, and round 2 also lets part of
+  // the rest of the row go before the reset.
+  task automatic run_q8_reset_after_lead();
+    int unsigned errors_before;
+    int unsigned cycles;
+    int unsigned grants;
+    tb_rob_entry row;
+
+    for (int unsigned round = 0; round < 3; round++) begin
+      errors_before = env.errors;
+      start_case($sformatf("Q8 reset after a row's last beat, round %0d", round));
+      env.profile.q8_percent = 100;
+      env.profile.rel_rate = 0;
+      env.profile.latency_min = 1;
+      env.profile.latency_max = 30;
+      env.profile.split_percent = (round == 0) ? 0 : (round == 1) ? 100 : 50;
+      env.profile.bags_min = 1;
+      env.profile.bags_max = 1;
+      env.profile.rows_min = 3;
+      env.profile.rows_max = 6;
+      env.profile.jobs = 1;
+
+      // Wait for the first row to be offered
+      cycles = 0;
+      while (!u_if.rel_valid && cycles < 2000) begin
+        @(posedge clk);
+        #1;
+        cycles++;
+      end
+      if (!u_if.rel_valid || env.expected.size() == 0 || !env.expected[0].q8()) begin
+        env.report("no Q8 row offered before the reset");
+        apply_reset();
+        wait_idle();
+        end_case(errors_before);
+        continue;
+      end
+      row = env.expected[0];
+
+      // Let the last beat go, and in round 2 some of the others
+      grants = (round == 2) ? 1 + $urandom_range(row.row_beats() - 2, 1) : 1;
+      env.rel_grants = grants;
+      cycles = 0;
+      while (row.released < grants && cycles < 100) begin
+        @(posedge clk);
+        #1;
+        cycles++;
+      end
+
+      // Hold the rest of the row back, then reset
+      repeat (8) @(posedge clk);
+      #1;
+      $display("[tb_rob] reset with %0d of %0d beats of a Q8 row (D = %0d, %0d part%s) released",
+               row.released, row.row_beats(), int'(row.req.tok.row_beats) * 16, row.parts.size(),
+               row.parts.size() == 1 ? "" : "s");
+      if (row.released != grants || !u_if.rel_valid || env.expected.size() == 0
+          || env.expected[0] != row) begin
+        env.report(
+            $sformatf(
+            "row not held with %0d of %0d beats released before the reset", grants, row.row_beats()
+            ));
+      end
+      apply_reset();
+
+      // Fresh Q8 rows, the first of them offered first
+      env.profile.rel_rate = 60;
+      env.profile.latency_min = 1;
+      env.profile.latency_max = 60;
+      env.profile.split_percent = 30;
+      env.profile.bags_max = 2;
+      env.profile.rows_min = 1;
+      env.profile.jobs = 3;
+      env.stimulus.jobs_made = 0;
+      cycles = 0;
+      while (env.expected.size() == 0 && cycles < 100) begin
+        @(posedge clk);
+        #1;
+        cycles++;
+      end
+      if (env.expected.size() == 0 || !env.expected[0].q8()) begin
+        env.report("the first entry after the reset is not a Q8 row");
+      end
+      wait_idle();
+      if (env.q8_rows == 0) begin
+        env.report("no Q8 row released after the reset");
+      end
+      end_case(errors_before);
+    end
+  endtask
 
   // Release of Q8 rows, build Q only
   task automatic run_q8_cases();
@@ -370,6 +461,8 @@ module tb_rob;
     end
     wait_idle();
     end_case(errors_before);
+
+    run_q8_reset_after_lead();
 
     $display(
         "[tb_rob] last beat of split rows released with the first part's beat_base %0d times, the second part's %0d times",

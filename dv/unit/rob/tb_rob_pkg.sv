@@ -271,6 +271,7 @@ package tb_rob_pkg;
     bit                              rel_stalled;
     ion_rel_t                        rel_held;
     bit                              force_rel_ready;
+    int unsigned                     rel_grants;
     bit                              hold_memory;
     bit                              generate_more;
 
@@ -378,6 +379,7 @@ package tb_rob_pkg;
       req_taken         = 1'b0;
       rel_stalled       = 1'b0;
       force_rel_ready   = 1'b0;
+      rel_grants        = 0;
       hold_memory       = 1'b0;
       generate_more     = 1'b1;
     endfunction
@@ -433,8 +435,14 @@ package tb_rob_pkg;
       vif.ar_ready  = ($urandom_range(99) < profile.ar_rate);
       vif.rel_ready = force_rel_ready || ($urandom_range(99) < profile.rel_rate);
 
+      // Let a counted number of offered units through while the rate holds the rest back
+      if (rel_grants != 0 && vif.rel_valid) begin
+        vif.rel_ready = 1'b1;
+        rel_grants--;
+      end
+
       // Read data, reordered across IDs
-      vif.r_valid   = 1'b0;
+      vif.r_valid = 1'b0;
       // A beat that holds a Q8 row's last beat may wait longer than the rest of its read
       for (int unsigned id = 0; id < RowIds; id++) begin
         if (in_memory[id].size() != 0 && in_memory[id][0].ready_cycle <= cycle
