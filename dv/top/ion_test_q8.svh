@@ -748,7 +748,8 @@
       sb.final_checks(1);
     endtask
 
-    // Q8 bags built to cancel, for the error bound: rows in pairs of opposite x, noise between
+    // Q8 bags built to cancel, for the error bound: rows in pairs of opposite x, and two rows
+    // of small noise in every 16
     task test_q8_cancel();
       ion_version v;
       logic [7:0] codes[];
@@ -763,16 +764,20 @@
         logic [31:0] scale;
         logic [31:0] bias;
         h = mix64(longint'(r / 2) * 77 + 5);
-        if (r % 16 == 15) h = mix64(h + r);
+        if (r % 16 >= 14) h = mix64(h + r);
         foreach (codes[e]) begin
           longint unsigned g;
           g = mix64(h + e);
           codes[e] = g[7:0];
         end
         q8_ordinary(h, scale, bias);
-        if (r % 16 == 15) scale[30:23] = scale[30:23] - 12;
-        if (r % 16 == 15) bias[30:23] = bias[30:23] - 12;
-        if (r % 2 == 1 && r % 16 != 15) begin
+
+        // Scale the noise rows down by 2^-12; a zero bias stays zero
+        if (r % 16 >= 14) begin
+          scale[30:23] = scale[30:23] - 12;
+          if (bias[30:23] != 0) bias[30:23] = bias[30:23] - 12;
+        end
+        if (r % 2 == 1 && r % 16 < 14) begin
           scale[31] = !scale[31];
           bias[31] = !bias[31];
         end
