@@ -31,6 +31,7 @@
     int unsigned gen_rule_holds;
     int unsigned tables_removed;
     int unsigned empty_commits;
+    int unsigned format_changes;
     int unsigned bag_rows_min = 32'hFFFF_FFFF;
     int unsigned bag_rows_max_seen;
     bit desc_err_ring[8];
@@ -341,7 +342,10 @@
               else pending_version[t] = gone;
               tables_removed++;
             end else begin
-              stage(traffic_version(t));
+              ion_version next;
+              next = traffic_version(t);
+              if (active != null && active.valid && active.fmt != next.fmt) format_changes++;
+              stage(next);
             end
             mask[t] = 1;
           end
@@ -729,6 +733,24 @@
       end
       $display("traffic: status and output beats of the jobs that fit more than one version:%s",
                summary);
+
+      // Count the jobs of each table format where Q8 tables take part
+      if (q8_pct != 0) begin
+        int unsigned q8_jobs;
+        int unsigned bf16_jobs;
+        q8_jobs = 0;
+        bf16_jobs = 0;
+        foreach (sb.jobs[k]) begin
+          if (sb.jobs[k].chosen == null || sb.jobs[k].chosen.version == null) continue;
+          if (sb.jobs[k].chosen.version.fmt == 1) q8_jobs++;
+          else bf16_jobs++;
+        end
+        $display("traffic: %0d jobs read Q8 tables and %0d bfloat16 tables, %0d committed versions changed their table's format",
+                 q8_jobs, bf16_jobs, format_changes);
+        ion_log::check(q8_jobs > 0 && bf16_jobs > 0 && format_changes > 0, $sformatf(
+                       "%0d Q8 jobs, %0d bfloat16 jobs and %0d format changes, expected some of each",
+                       q8_jobs, bf16_jobs, format_changes));
+      end
       ion_log::check(commits_posted > 0 && commit_cycles / commits_posted <= 2000, $sformatf(
                      "%0d commits in %0d cycles, fewer than one every 2,000", commits_posted,
                      commit_cycles));
