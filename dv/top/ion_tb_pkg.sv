@@ -66,6 +66,8 @@ package ion_tb_pkg;
     int unsigned sent;
     longint unsigned due;
     bit poison;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
   endclass
 
   // One write burst held by the memory model
@@ -113,6 +115,10 @@ package ion_tb_pkg;
     bit ar_hold;
     ion_read split_first;
     ion_read after_split;
+
+    // Row reads kept with the cycles of their first and last beats, where a test asks
+    bit keep_row_reads;
+    ion_read kept_reads[$];
 
     ion_region regions[$];
     ion_read pending[32][$];
@@ -232,6 +238,7 @@ package ion_tb_pkg;
       if (rd.kind == KindRow) begin
         ion_region r;
         if (split_first != null && after_split == null) after_split = rd;
+        if (keep_row_reads) kept_reads.push_back(rd);
         row_reads_out++;
         row_beats_out += rd.len + 1;
         if (row_reads_out > max_row_reads_out) max_row_reads_out = row_reads_out;
@@ -290,6 +297,8 @@ package ion_tb_pkg;
     function void finish_r_beat();
       ion_read rd;
       rd = r_cur;
+      if (rd.sent == 0) rd.first_cycle = sys.cycle;
+      if (rd.sent == rd.len) rd.last_cycle = sys.cycle;
       if (rd.kind == KindRow) begin
         row_beats_out--;
         row_beat_cycles.push_back(sys.cycle);

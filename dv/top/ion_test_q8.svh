@@ -348,6 +348,7 @@
       axi.lat_min = 20;
       axi.lat_max = 600;
       axi.interleave_pct = 40;
+      axi.keep_row_reads = 1;
 
       // Give errors to one part of some split rows, alternating the part and the code
       foreach (tabs[t]) begin
@@ -415,7 +416,36 @@
       wait_done();
       sb.final_checks(1);
       ion_log::check(sb.order.rows_split_page > 0, "no row was read in two parts at a page");
+      split_return_order();
     endtask
+
+    // Count the split rows whose second part returned data before the first part had ended
+    function void split_return_order();
+      int unsigned split;
+      int unsigned second_first;
+      int unsigned overlapped;
+      split = 0;
+      second_first = 0;
+      overlapped = 0;
+      for (int i = 0; i + 1 < axi.kept_reads.size(); i++) begin
+        ion_read first;
+        ion_read second;
+        ion_region r;
+        first = axi.kept_reads[i];
+        second = axi.kept_reads[i+1];
+        r = axi.find_region(first.addr);
+        if (r == null || !axi.split_first_part(first, r)) continue;
+        if (second.addr != first.addr + 32 * (first.len + 1)) continue;
+        split++;
+        if (second.last_cycle < first.first_cycle) second_first++;
+        else if (second.first_cycle < first.last_cycle) overlapped++;
+      end
+      $display("[%0d] %0d split Q8 rows: second part wholly first in %0d, the parts interleaved in %0d",
+               sys.cycle, split, second_first, overlapped);
+      ion_log::check(split > 0 && second_first > 0, $sformatf(
+                     "%0d split Q8 rows, %0d with the second part returned first", split,
+                     second_first));
+    endfunction
 
     // Bad indices, empty bags, long bags and read errors on Q8 tables
     task test_q8_errors();
