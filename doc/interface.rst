@@ -516,7 +516,8 @@ not a multiple of 16 from 64 to 256, whose base is not a multiple of 32, or
 whose stride is not a multiple of 32 or is less than the row's size (``2 * D``
 for bfloat16, ``D + 8`` for Q8) is refused and sets ``ERROR[1]``. In build S
 every staging write with the format bit ``STAGE_DIM[20]`` set is refused in the
-same way, whether or not its valid bit is set. A staging write with the valid
+same way, whether or not its valid bit is set. The bit reads back as written in
+both builds. A staging write with the valid
 bit clear stages an invalid descriptor, which removes the table when it is
 committed. The format is part of the descriptor, so a commit can change a
 table from bfloat16 to Q8 or back, and a job reads every row in the format of

@@ -23,9 +23,10 @@ ifneq ($(filter top-stim,$(TESTS)),)
 TOP_DUMP_RUNS += stim:stim
 endif
 
-# Build Q runs come from the top-level tests' TOP_DUMP_RUNS_Q, in the same form. That file is
+# Build Q runs, and the build S runs of the Q8 format tests, come from the top-level tests'
+# TOP_DUMP_RUNS_Q and TOP_DUMP_RUNS_S_Q, in the same form. That file is
 # read before this one, so the list is known when the rules below are made.
-TOP_DUMP_RUNS_ALL = $(TOP_DUMP_RUNS) $(filter-out $(TOP_DUMP_RUNS),$(TOP_DUMP_RUNS_Q))
+TOP_DUMP_RUNS_ALL = $(TOP_DUMP_RUNS) $(filter-out $(TOP_DUMP_RUNS),$(TOP_DUMP_RUNS_Q) $(TOP_DUMP_RUNS_S_Q))
 
 py_run = $(word 1,$(subst :, ,$(1)))
 py_dump = $(TOP_DUMP_DIR)/$(word 1,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1))).dump
