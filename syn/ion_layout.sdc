@@ -8,6 +8,13 @@
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Clock margin
+# The flow times the clock tree it builds at the WC and BC corners, but it
+# models no clock jitter and no on-chip variation within a corner, so 50 ps of
+# setup and 10 ps of hold are held back for them.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
 # Port budgets
 # The SoC side is taken to register both AXI ports and irq_o within a short
 # wire of the block, so 35% of the period is left to it on either side. The
