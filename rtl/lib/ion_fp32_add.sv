@@ -56,13 +56,15 @@ module ion_fp32_add #(
   } special_t;
 
   // The aligned value is the smaller operand shifted to the exponent of the
-  // larger one, with its sticky bit. A near subtraction has exponents at most
-  // one apart.
+  // larger one, with its sticky bit. Where both exponents are the same, it
+  // holds both operands XORed instead. A near subtraction has exponents at
+  // most one apart.
   typedef struct packed {
     special_t special;
     logic     sign;
     logic     subtract;
     logic     near_subtract;
+    logic     same_exponent;
     exp_t     exponent;
     sig_t     major;
     mag_t     aligned;
@@ -166,36 +168,28 @@ module ion_fp32_add #(
   end
 
   // Compare exponents
-  // A subnormal changes only bit 0 of its exponent, so the differences of
-  // bits 7:1 are formed from the raw exponents while the zero tests run
-  // beside them. The borrow out of bit 0 then selects a difference or one
-  // less, which is the complement of the opposite difference. The swap
-  // compares the raw exponents and the significands in trees instead, where
-  // a subnormal's exponent and an exponent of 1 count as equal.
-  logic                     a_low;
-  logic                     b_low;
-  logic      [ExpWidth-1:0] a_minus_b_high;
-  logic      [ExpWidth-1:0] b_minus_a_high;
-  exp_diff_t                a_minus_b;
-  exp_diff_t                b_minus_a;
-  logic                     b_exp_larger;
-  logic                     b_exp_above;
-  logic                     exp_equal;
-  logic                     exp_near;
-  logic                     b_sig_larger;
-  logic                     swap;
-  logic                     subtract;
+  // The shifters take the difference of the raw exponents, so that no
+  // subnormal test lies ahead of the subtraction. The swap compares the raw
+  // exponents and the significands in trees instead, where a subnormal's
+  // exponent and an exponent of 1 count as equal.
+  exp_diff_t a_minus_b;
+  exp_diff_t b_minus_a;
+  logic      b_exp_larger;
+  logic      b_exp_above;
+  logic      exp_same;
+  logic      exp_equal;
+  logic      exp_near;
+  logic      b_sig_larger;
+  logic      swap;
+  logic      subtract;
 
-  assign a_low = a_exp_eff[0];
-  assign b_low = b_exp_eff[0];
-  assign a_minus_b_high = {1'b0, a_exp[ExpWidth-1:1]} - {1'b0, b_exp[ExpWidth-1:1]};
-  assign b_minus_a_high = {1'b0, b_exp[ExpWidth-1:1]} - {1'b0, a_exp[ExpWidth-1:1]};
-  assign a_minus_b = {(!a_low && b_low) ? ~b_minus_a_high : a_minus_b_high, a_low ^ b_low};
-  assign b_minus_a = {(a_low && !b_low) ? ~a_minus_b_high : b_minus_a_high, a_low ^ b_low};
+  assign a_minus_b = {1'b0, a_exp} - {1'b0, b_exp};
+  assign b_minus_a = {1'b0, b_exp} - {1'b0, a_exp};
   assign b_exp_larger = a_minus_b[ExpWidth];
-  assign exp_equal = (a_exp == b_exp) ||
-      ((a_exp[ExpWidth-1:1] == '0) && (b_exp[ExpWidth-1:1] == '0));
-  assign exp_near = exp_equal || (a_minus_b == exp_diff_t'(1)) || (b_minus_a == exp_diff_t'(1));
+  assign exp_same = (a_exp == b_exp);
+  assign exp_equal = exp_same || ((a_exp[ExpWidth-1:1] == '0) && (b_exp[ExpWidth-1:1] == '0));
+  assign exp_near = exp_same || (a_minus_b == exp_diff_t'(1)) || (b_minus_a == exp_diff_t'(1)) ||
+      ((a_exp == '0) && (b_exp == exp_t'(2))) || ((b_exp == '0) && (a_exp == exp_t'(2)));
   assign b_sig_larger = greater_than(compare_t'(b_sig), compare_t'(a_sig));
   assign b_exp_above = greater_than(
       compare_t'(b_exp), compare_t'(a_exp)
@@ -203,12 +197,25 @@ module ion_fp32_add #(
   assign swap = b_exp_above || (exp_equal && b_sig_larger);
   assign subtract = a_sign ^ b_sign;
 
+  // Move a subnormal up one place against a normal operand
+  // Its exponent counts as 1 but enters the difference as 0, so the extra
+  // place of shift is made up here, beside the subtraction.
+  logic a_double;
+  logic b_double;
+  sig_t a_shift_sig;
+  sig_t b_shift_sig;
+
+  assign a_double = (a_exp == '0) && (b_exp != '0);
+  assign b_double = (b_exp == '0) && (a_exp != '0);
+  assign a_shift_sig = a_double ? {a_frac, 1'b0} : a_sig;
+  assign b_shift_sig = b_double ? {b_frac, 1'b0} : b_sig;
+
   // Align each operand to the other's exponent
   // Each shifter takes the low bits of its own difference and is cleared by
   // the upper bits, which also clear it when its operand is the larger one.
-  // The two results are then ORed, so that neither shifter waits for the
-  // exponent compare. Equal exponents take the unshifted smaller operand,
-  // which the significand compare alone picks.
+  // The two results are then XORed, so that neither shifter waits for the
+  // exponent compare. Equal exponents leave both operands unshifted, and the
+  // sum stage takes the larger one back out of the XOR.
   logic   a_beyond;
   logic   b_beyond;
   kept_t  a_kept;
@@ -222,34 +229,25 @@ module ion_fp32_add #(
 
   assign a_beyond = (b_minus_a[ExpWidth:ShiftWidth] != '0);
   assign b_beyond = (a_minus_b[ExpWidth:ShiftWidth] != '0);
-  assign a_kept   = a_beyond ? '0 : align_kept(a_sig, b_minus_a[ShiftWidth-1:0]);
-  assign b_kept   = b_beyond ? '0 : align_kept(b_sig, a_minus_b[ShiftWidth-1:0]);
-
-  always_comb begin
-    if (!exp_equal) begin
-      kept = a_kept | b_kept;
-    end else if (b_sig_larger) begin
-      kept = {a_sig, 2'b00};
-    end else begin
-      kept = {b_sig, 2'b00};
-    end
-  end
+  assign a_kept = a_beyond ? '0 : align_kept(a_shift_sig, b_minus_a[ShiftWidth-1:0]);
+  assign b_kept = b_beyond ? '0 : align_kept(b_shift_sig, a_minus_b[ShiftWidth-1:0]);
+  assign kept = a_kept ^ b_kept;
 
   // Form the sticky bit beside the shifters
   // A significand bit i reaches the sticky position once the other exponent
-  // is larger by at least i + 3, so the trailing zero count decides it. That
-  // bound stays below 32 for a nonzero significand, so the low five bits of
-  // the difference are compared. The test fails for the operand with the
-  // larger exponent, so the two results are ORed rather than selected by the
-  // swap.
+  // is larger by at least i + 3, or one more for a subnormal moved up, so the
+  // trailing zero count decides it. That bound stays below 32 for a nonzero
+  // significand, so the low five bits of the difference are compared. The
+  // test fails for the operand with the larger exponent, so the two results
+  // are ORed rather than selected by the swap.
   assign a_zeros = trailing_zeros(a_sig);
   assign b_zeros = trailing_zeros(b_sig);
   assign a_sticky = (a_sig != '0) && !b_minus_a[ExpWidth] &&
       ((b_minus_a[ExpWidth-1:ShiftWidth] != '0) ||
-       (b_minus_a[ShiftWidth-1:0] >= a_zeros + shift_t'(3)));
+       (b_minus_a[ShiftWidth-1:0] >= a_zeros + shift_t'(3) + shift_t'(a_double)));
   assign b_sticky = (b_sig != '0) && !a_minus_b[ExpWidth] &&
       ((a_minus_b[ExpWidth-1:ShiftWidth] != '0) ||
-       (a_minus_b[ShiftWidth-1:0] >= b_zeros + shift_t'(3)));
+       (a_minus_b[ShiftWidth-1:0] >= b_zeros + shift_t'(3) + shift_t'(b_double)));
   assign sticky = a_sticky || b_sticky;
 
   align_stage_t align_next;
@@ -259,6 +257,7 @@ module ion_fp32_add #(
     align_next.sign          = swap ? b_sign : a_sign;
     align_next.subtract      = subtract;
     align_next.near_subtract = subtract && exp_near;
+    align_next.same_exponent = exp_same;
     align_next.exponent      = b_exp_larger ? b_exp_eff : a_exp_eff;
     align_next.major         = swap ? b_sig : a_sig;
     align_next.aligned       = {1'b0, kept, sticky};
@@ -282,12 +281,15 @@ module ion_fp32_add #(
     align_side <= in_side;
   end
 
-  // Invert the aligned operand for a subtraction
-  // The inversion is made after the register rather than before it, because
-  // the alignment is the longer stage.
+  // Take the larger operand out of equal exponents, and invert for a subtraction
+  // Both are made after the register rather than before it, because the
+  // alignment is the longer stage.
+  mag_t aligned;
   mag_t addend;
 
-  assign addend = align_q.aligned ^ {MagWidth{align_q.subtract}};
+  assign aligned = align_q.same_exponent ?
+      (align_q.aligned ^ {1'b0, align_q.major, GuardWidth'(0)}) : align_q.aligned;
+  assign addend = aligned ^ {MagWidth{align_q.subtract}};
 
   // Add or subtract significands
   // The major operand has no bits below its significand, so the low bits of
@@ -300,7 +302,7 @@ module ion_fp32_add #(
   high_t                         high_sum;
   high_t                         high_sum_carried;
 
-  assign guard_carry = align_q.subtract && (align_q.aligned[GuardWidth-1:0] == '0);
+  assign guard_carry = align_q.subtract && (aligned[GuardWidth-1:0] == '0);
   assign guard_sum = addend[GuardWidth-1:0] + GuardWidth'(align_q.subtract);
   assign low_sum = {1'b0, align_q.major[LowWidth-GuardWidth-1:0]} +
       {1'b0, addend[LowWidth-1:GuardWidth]} +
@@ -536,15 +538,20 @@ module ion_fp32_add #(
   assign sum_known      = sum_valid && !$isunknown(sum_q);
 
   // Reference sticky bit, the OR of every bit that the alignment drops
-  logic b_dropped;
+  exp_diff_t a_minus_b_effective;
+  logic      b_dropped;
+  logic      sticky_checked;
+
+  assign a_minus_b_effective = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
+  assign sticky_checked = in_valid && !$isunknown({a, b}) && !a_minus_b_effective[ExpWidth];
 
   always_comb begin
-    if (a_minus_b < exp_diff_t'(3)) begin
+    if (a_minus_b_effective < exp_diff_t'(3)) begin
       b_dropped = 1'b0;
-    end else if (a_minus_b >= exp_diff_t'(AlignWidth)) begin
+    end else if (a_minus_b_effective >= exp_diff_t'(AlignWidth)) begin
       b_dropped = (b_sig != '0);
     end else begin
-      b_dropped = |(b_sig & ((sig_t'(1) << (a_minus_b - exp_diff_t'(2))) - sig_t'(1)));
+      b_dropped = |(b_sig & ((sig_t'(1) << (a_minus_b_effective - exp_diff_t'(2))) - sig_t'(1)));
     end
   end
 
@@ -573,7 +580,7 @@ module ion_fp32_add #(
   assert property (out_valid && (sum[30:23] == ExpMax) && (sum[22:0] != '0) |-> sum == CanonicalNan);
 
   ion_sticky_from_zeros :
-  assert property (in_valid && !$isunknown({a, b}) && !b_exp_larger |-> b_sticky == b_dropped);
+  assert property (sticky_checked |-> b_sticky == b_dropped);
 
   ion_major_not_smaller :
   assert property (sum_known && sum_q.subtract |-> !magnitude[MagWidth-1]);
