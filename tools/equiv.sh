@@ -4,6 +4,8 @@
 # Usage: tools/equiv.sh FILE_LIST TOP NETLIST STAGES_DIR WORK_DIR BUDGET_S
 #   Writes the reference of TOP from FILE_LIST and proves NETLIST equal to it
 #   with eqcheck, guided by the stages of the synthesis run that made it.
+#   EQUIV_BOXES in the environment names modules that both sides take as
+#   black boxes, for a netlist that keeps them apart and proves them alone.
 #   Only eqcheck's exit status 0 passes; the script exits with that status.
 
 set -euo pipefail
@@ -51,13 +53,42 @@ for lib in $cell_libs; do
   esac
   libs+=(--lib "$work/in/$name")
 done
-cp "$netlist" "$work/in/net.v"
+boxes=(--blackbox fakeregfile_128x64 --blackbox fakeregfile_32x46)
+for module in ${EQUIV_BOXES:-}; do
+  boxes+=(--blackbox "$module")
+done
+
+# Copy the netlist without the modules taken as black boxes
+awk -v names="${EQUIV_BOXES:-}" '
+  BEGIN { count = split(names, list, " "); for (i = 1; i <= count; i++) boxed[list[i]] = 1 }
+  /^module / { name = $2; sub(/\(.*/, "", name); skipping = (name in boxed); dropped += skipping }
+  !skipping { print }
+  /^endmodule/ { skipping = 0 }
+  END { if (dropped != count) { print "equiv: " dropped " of " count " boxed modules found in the netlist" > "/dev/stderr"; exit 1 } }
+' "$netlist" > "$work/in/net.v"
+if [ -n "${EQUIV_BOXES:-}" ]; then
+  echo "equiv: $EQUIV_BOXES taken as black boxes"
+fi
 cp -r "$stages" "$work/in/stages"
+
+# Elaborate the source with its modules apart where some are black boxes
+# The reference refuses a black box that takes a type parameter, so it is
+# written from the elaborated source, whose modules take none.
+sources=(-D ION_ASAP7_MACROS -f "$file_list")
+if [ -n "${EQUIV_BOXES:-}" ]; then
+  echo "equiv: elaborating $top with its modules apart"
+  $SYNTHESIS elab --top "$top" --keep-hier "${libs[@]}" -D ION_ASAP7_MACROS -f "$file_list" \
+    -o "$work/in/elab.sv" > "$work/elab.log" 2>&1 || {
+    echo "equiv: $top was not elaborated, see $work/elab.log" >&2
+    tail -n 20 "$work/elab.log" >&2
+    exit 4
+  }
+  sources=("$work/in/elab.sv")
+fi
 
 # Write the reference
 echo "equiv: writing the reference of $top"
-$SYNTHESIS ref --top "$top" "${libs[@]}" --blackbox fakeregfile_128x64 --blackbox fakeregfile_32x46 \
-  -D ION_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v" \
+$SYNTHESIS ref --top "$top" "${libs[@]}" "${boxes[@]}" "${sources[@]}" -o "$work/in/ref.v" \
   --findings "$work/in/findings.txt" > "$work/ref.log" 2>&1 || {
   echo "equiv: the reference of $top was not written, see $work/ref.log" >&2
   tail -n 20 "$work/ref.log" >&2
@@ -97,6 +128,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: $budget
+threads: ${EQUIV_THREADS:-4}
 budget_rss_gb: 12
 report_json: 'report.json'
 log_file: 'equiv.log'

@@ -3,6 +3,8 @@
 # Usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR [STAGES_DIR]
 #   The netlist, the reports and summary.txt go to OUT_DIR. With STAGES_DIR,
 #   the inner stages that guide the equivalence check are written there.
+#   SYNTH_KEEP_MODULES in the environment names modules whose boundaries
+#   stay in the netlist, with the ports of their source.
 
 if {[llength $argv] < 4 || [llength $argv] > 5} {
   puts stderr "synth: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR \[STAGES_DIR\]"
@@ -77,6 +79,13 @@ while {[gets $list_file line] >= 0} {
 }
 close $list_file
 puts "synth: $top from [llength $sources] files of $file_list"
+
+# Keep the named modules apart, each built in place with the times of the
+# whole design, so that each can be proved against its own source
+if {[info exists env(SYNTH_KEEP_MODULES)] && [llength $env(SYNTH_KEEP_MODULES)] > 0} {
+  puts "synth: keeping $env(SYNTH_KEEP_MODULES)"
+  set_keep_hierarchy -in_place {*}$env(SYNTH_KEEP_MODULES)
+}
 set blackboxes {}
 foreach cell $macro_cells {
   lappend blackboxes -blackbox $cell

@@ -39,14 +39,15 @@ LINT_RUN = $(VERILATOR) --lint-only -Wall --top-module $(2) $(3) -f $(1) && \
 	$(SLANG) --top $(2) -f $(1)
 
 # Synthesize one top for ASAP7 at the slow corner
-#   $(call SYNTH_RUN,files.f,top,constraints.sdc,out dir[,stages dir])
+#   $(call SYNTH_RUN,files.f,top,constraints.sdc,out dir[,stages dir[,kept modules]])
 # The netlist, the tool's reports and summary.txt go to the output folder. The
 # clock's slack by the tool's layout estimate (note FLOW-040) is added to the
 # summary as clock_slack_ps. With a stages folder, the inner stages that guide
-# the equivalence check are written there.
+# the equivalence check are written there. Kept modules stay apart in the
+# netlist, with the ports of their source.
 SYNTH_RUN = echo "synth: $(2), log $(4)/synth.log" && mkdir -p $(4) && \
 	rm -f $(4)/summary.txt && \
-	{ NUM_CORES=`nproc` $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) 2>&1; \
+	{ NUM_CORES=`nproc` SYNTH_KEEP_MODULES="$(6)" $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) 2>&1; \
 	  echo $$? > $(4)/synth.status; } | tee $(4)/synth.log && \
 	( exit `cat $(4)/synth.status` ) && \
 	slack=`sed -n -e 's/^Note: \[FLOW-040\] .* met with \([0-9.]*\) ps to spare.*/\1/p' \
@@ -84,6 +85,18 @@ PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
 # a check that did not run fails.
 EQUIV_RUN = SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
 	bash tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
+
+# Prove the top level of a netlist that keeps some modules apart equal to its
+# source, with those modules as black boxes on both sides
+#   $(call EQUIV_PARTS_RUN,files.f,top,modules,netlist,stages dir,work dir,budget in s)
+EQUIV_PARTS_RUN = EQUIV_BOXES="$(3)" SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
+	bash tools/equiv.sh $(1) $(2) $(4) $(5) $(6) $(7)
+
+# Prove a routed netlist equal to the synthesized netlist that was laid out,
+# register by register
+#   $(call EQUIV_NETLISTS_RUN,synthesized netlist,top,routed netlist,work dir,budget in s)
+EQUIV_NETLISTS_RUN = EQUIVALENCE=$(EQUIVALENCE) \
+	bash tools/equiv_netlists.sh $(1) $(2) $(3) $(4) $(5)
 
 # Simulate a netlist of ASAP7 cells from unknown state
 #   $(call GATE_SIM_RUN,files.f,netlist,top,seed,out dir,plusargs)
