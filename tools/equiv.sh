@@ -6,6 +6,8 @@
 #   with eqcheck, guided by the stages of the synthesis run that made it.
 #   EQUIV_BOXES in the environment names modules that both sides take as
 #   black boxes, for a netlist that keeps them apart and proves them alone.
+#   EQUIV_ELAB_TOP names the design in which TOP is a module kept apart, where
+#   TOP takes its parameters from that design rather than its defaults.
 #   Only eqcheck's exit status 0 passes; the script exits with that status.
 
 set -euo pipefail
@@ -73,13 +75,18 @@ cp -r "$stages" "$work/in/stages"
 
 # Elaborate the source with its modules apart where some are black boxes
 # The reference refuses a black box that takes a type parameter, so it is
-# written from the elaborated source, whose modules take none.
+# written from the elaborated source, whose modules take none. A module of a
+# larger design is taken from that design's elaborated source the same way.
 sources=(-D ION_ASAP7_MACROS -f "$file_list")
-if [ -n "${EQUIV_BOXES:-}" ]; then
-  echo "equiv: elaborating $top with its modules apart"
-  $SYNTHESIS elab --top "$top" --keep-hier "${libs[@]}" -D ION_ASAP7_MACROS -f "$file_list" \
+elab_top=${EQUIV_ELAB_TOP:-}
+if [ -n "${EQUIV_BOXES:-}" ] && [ -z "$elab_top" ]; then
+  elab_top=$top
+fi
+if [ -n "$elab_top" ]; then
+  echo "equiv: elaborating $elab_top with its modules apart"
+  $SYNTHESIS elab --top "$elab_top" --keep-hier "${libs[@]}" -D ION_ASAP7_MACROS -f "$file_list" \
     -o "$work/in/elab.sv" > "$work/elab.log" 2>&1 || {
-    echo "equiv: $top was not elaborated, see $work/elab.log" >&2
+    echo "equiv: $elab_top was not elaborated, see $work/elab.log" >&2
     tail -n 20 "$work/elab.log" >&2
     exit 4
   }

@@ -86,6 +86,12 @@ PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
 EQUIV_RUN = SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
 	bash tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
+# Prove one module that a netlist keeps apart equal to its source, with the
+# parameters that the design gives it where a design is named
+#   $(call EQUIV_UNIT_RUN,files.f,design or empty,module,netlist,stages dir,work dir,budget in s)
+EQUIV_UNIT_RUN = EQUIV_ELAB_TOP="$(2)" SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
+	bash tools/equiv.sh $(1) $(3) $(4) $(5) $(6) $(7)
+
 # Prove the top level of a netlist that keeps some modules apart equal to its
 # source, with those modules as black boxes on both sides
 #   $(call EQUIV_PARTS_RUN,files.f,top,modules,netlist,stages dir,work dir,budget in s)
