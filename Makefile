@@ -68,36 +68,74 @@ elab:
 	@echo "elab: build S, top ion_top"
 	$(call ELAB_RUN,rtl/ion_s.f,ion_top,$(BUILD)/elab)
 
-# Synthesize build S at full size and report it against the storage plan
-synth:
-	@echo "synth: build S, top ion_top"
-	@$(call SYNTH_RUN,rtl/ion_s.f,ion_top,syn/ion_top.sdc,$(BUILD)/synth)
-	$(PYTHON3) syn/synth_report.py $(BUILD)/synth/summary.txt
+# Build for synthesis and layout
+# BUILD_CFG picks the build that synth and pnr take: s reads bf16 tables, q
+# also row-wise 8-bit tables. Each has its file list, its top, the units of
+# its top level and the units that are also laid out alone. The units of
+# build Q take their configuration from its top rather than from their
+# defaults, which are build S's, so their proofs read it from there and none
+# is laid out alone.
+BUILD_CFG ?= s
+CFG_FILES_s   := rtl/ion_s.f
+CFG_TOP_s     := ion_top
+CFG_UNITS_s   := ion_merge ion_accum ion_stream ion_ctrl ion_rob ion_vermgr ion_memport
+CFG_LAYOUTS_s := $(CFG_UNITS_s)
+CFG_OWN_s     := ion_merge
+CFG_OUT_s     :=
+CFG_FILES_q   := rtl/ion_q.f
+CFG_TOP_q     := ion_top_q
+CFG_UNITS_q   := $(CFG_UNITS_s) ion_dequant
+CFG_LAYOUTS_q :=
+CFG_OWN_q     :=
+CFG_OUT_q     := -q
+CFG_FILES     := $(CFG_FILES_$(BUILD_CFG))
+CFG_TOP       := $(CFG_TOP_$(BUILD_CFG))
+CFG_UNITS     := $(CFG_UNITS_$(BUILD_CFG))
+CFG_LAYOUTS   := $(CFG_LAYOUTS_$(BUILD_CFG))
+CFG_OWN       := $(CFG_OWN_$(BUILD_CFG))
+CFG_OUT       := $(CFG_OUT_$(BUILD_CFG))
+ifeq ($(CFG_TOP),)
+$(error BUILD_CFG must be s or q, not '$(BUILD_CFG)')
+endif
 
-# Layout of build S, outside CI
-# Each design of PNR_DESIGNS (the whole block, then each of its units) is
-# synthesized, placed and routed at full size from one config and one SDC,
-# checked against the sign-off rules and, unless PNR_EQUIV_SKIP names it,
-# proved equal to its source. The units are laid out as well because their
-# smaller netlists give equivalence proofs that finish in minutes. The block's
-# synthesized netlist also runs the smoke test and the reset check from
-# unknown state.
+# Synthesize the build at full size and report it against the storage plan
+synth:
+	@echo "synth: build $(BUILD_CFG), top $(CFG_TOP)"
+	@$(call SYNTH_RUN,$(CFG_FILES),$(CFG_TOP),syn/ion_top.sdc,$(BUILD)/synth$(CFG_OUT))
+	$(PYTHON3) syn/synth_report.py $(BUILD)/synth$(CFG_OUT)/summary.txt
+
+# Layout, outside CI
+# Each design of PNR_DESIGNS (the whole block, then the units laid out alone)
+# is synthesized, placed and routed at full size from one config and one SDC,
+# checked against the sign-off rules and proved equal to its source. The
+# block's synthesized netlist also runs the smoke test and the reset check
+# from unknown state, which use the testbench of build S and so run for it
+# alone.
+# The proof of the whole block's routed netlist against its source does not
+# finish within the budget, so it is split into steps that each decide. The
+# block is synthesized with its units apart, pnr-<top> proves its routed
+# netlist equal to that netlist register by register, and pnr-rtl-<top>
+# proves each unit of that netlist equal to the unit's source, then the top
+# level's logic with the units as black boxes.
+# The units of CFG_OWN are taken into the block's netlist from their own
+# synthesis runs, whose stages guide their proofs. In the block's own netlist
+# the proof of ion_merge finds no partner for the registers that synthesis
+# joined and ends undecided, with no stages of its own to guide it.
 # PNR_JOBS steps run at a time, each step's output in its own log.
-PNR_DESIGNS ?= ion_top ion_merge ion_accum ion_stream ion_ctrl ion_rob ion_vermgr ion_memport
-PNR_OUT     := $(BUILD)/pnr
+PNR_DESIGNS ?= $(CFG_TOP) $(CFG_LAYOUTS)
+PNR_OUT     := $(BUILD)/pnr$(CFG_OUT)
 PNR_SDC     := syn/ion_layout.sdc
 PNR_JOBS    ?= 2
 PNR_EQUIV_BUDGET ?= 3600
-# The equivalence proof of the whole block's routed netlist does not finish
-# within the budget, so the block's logic is proved equal unit by unit, on the
-# routed netlists of the unit layouts.
-PNR_EQUIV_SKIP ?= ion_top
-PNR_STEPS   := pnr-gate-smoke pnr-gate-reset $(addprefix pnr-,$(PNR_DESIGNS))
-PNR_SOURCES := $(shell sed -e 's://.*$$::' rtl/ion_s.f) rtl/ion_s.f $(PNR_SDC) tools/synth.tcl
+PNR_GATE    := $(if $(filter s,$(BUILD_CFG)),pnr-gate-smoke pnr-gate-reset)
+PNR_STEPS   := $(PNR_GATE) $(if $(filter $(CFG_TOP),$(PNR_DESIGNS)),pnr-rtl-$(CFG_TOP)) \
+	$(addprefix pnr-,$(PNR_DESIGNS))
+PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC) tools/synth.tcl
+PNR_BLOCK   := $(PNR_OUT)/$(CFG_TOP)/block/$(CFG_TOP).v
 
 pnr:
 	@rm -rf $(PNR_OUT)/status && mkdir -p $(PNR_OUT)/status
-	@echo "pnr: $(words $(PNR_STEPS)) steps, $(PNR_JOBS) at a time: $(PNR_STEPS)"
+	@echo "pnr: build $(BUILD_CFG), $(words $(PNR_STEPS)) steps, $(PNR_JOBS) at a time: $(PNR_STEPS)"
 	@start=`date +%s`; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix $(PNR_OUT)/status/,$(PNR_STEPS)); \
 	passed=0; failed=0; \
@@ -114,8 +152,8 @@ pnr:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Synthesize the block once before its two gate-level steps start
-$(PNR_OUT)/status/pnr-gate-smoke $(PNR_OUT)/status/pnr-gate-reset: $(PNR_OUT)/ion_top/synth/done
+# Build the block's netlist once before its two gate-level steps start
+$(PNR_OUT)/status/pnr-gate-smoke $(PNR_OUT)/status/pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
 
 $(PNR_OUT)/status/%:
 	@mkdir -p $(PNR_OUT)/logs
@@ -123,14 +161,28 @@ $(PNR_OUT)/status/%:
 	{ $(MAKE) --no-print-directory $* > $(PNR_OUT)/logs/$*.log 2>&1; echo $$? > $@; }; \
 	if [ "`cat $@`" = 0 ]; then result=passed; else result=FAILED; fi; \
 	echo "pnr: $* $$result in $$((`date +%s` - start)) s"; \
-	grep -h -e '^pnr report: ' -e '^  ' -e '^equiv: .* in [0-9]* s' -e '^equiv: .* after' -e '^equiv: .* not proved' \
+	grep -h -e '^pnr report: ' -e '^  ' -e '^equiv: .* in [0-9]* s' -e '^equiv: .* after' \
 		-e 'passed, .* failed' $(PNR_OUT)/logs/$*.log | sed 's/^/    /'
 
-# Synthesize one design for layout, keeping the stages for the proof
+# Synthesize one design for layout, keeping the stages for the proof, and
+# the units apart in the whole block
 .PRECIOUS: $(PNR_OUT)/%/synth/done
 $(PNR_OUT)/%/synth/done: $(PNR_SOURCES)
 	@rm -f $@
-	@$(call SYNTH_RUN,rtl/ion_s.f,$*,$(PNR_SDC),$(PNR_OUT)/$*/synth,$(PNR_OUT)/$*/synth/stages)
+	@$(call SYNTH_RUN,$(CFG_FILES),$*,$(PNR_SDC),$(PNR_OUT)/$*/synth,$(PNR_OUT)/$*/synth/stages,$(if $(filter $(CFG_TOP),$*),$(CFG_UNITS)))
+	@touch $@
+
+# Take the units of CFG_OWN into the block's netlist from their own runs
+.PRECIOUS: $(PNR_OUT)/$(CFG_TOP)/block/done
+$(PNR_OUT)/$(CFG_TOP)/block/done: syn/netlist_join.py $(PNR_OUT)/$(CFG_TOP)/synth/done \
+		$(foreach unit,$(CFG_OWN),$(PNR_OUT)/$(unit)/synth/done)
+	@rm -f $@
+	@if [ -n "$(CFG_OWN)" ]; then \
+		$(PYTHON3) syn/netlist_join.py $(PNR_OUT)/$(CFG_TOP)/synth/$(CFG_TOP).v $(PNR_BLOCK) \
+			$(foreach unit,$(CFG_OWN),$(PNR_OUT)/$(unit)/synth/$(unit).v); \
+	else \
+		mkdir -p $(dir $(PNR_BLOCK)) && cp $(PNR_OUT)/$(CFG_TOP)/synth/$(CFG_TOP).v $(PNR_BLOCK); \
+	fi
 	@touch $@
 
 # Copy the register-file abstracts for layout, outside the repository
@@ -140,26 +192,42 @@ PNR_MACRO_LEFS := $(foreach macro,$(PNR_MACROS),$(abspath $(PNR_OUT))/platform/$
 $(abspath $(PNR_OUT))/platform/%.lef: syn/regfile_lef.py
 	$(PYTHON3) syn/regfile_lef.py $(FLOW_HOME)/platforms/asap7/lef/$*.lef $@
 
-# Lay out one design, check the flow's reports and prove the routed netlist
+# Lay out one design, check the flow's reports and prove the routed netlist,
+# for the whole block against the netlist that was laid out
+pnr-$(CFG_TOP): $(PNR_OUT)/$(CFG_TOP)/block/done
+
 pnr-%: $(PNR_OUT)/%/synth/done $(PNR_MACRO_LEFS)
 	@failed=0; \
 	export ION_MACRO_LEFS="$(PNR_MACRO_LEFS)"; \
-	$(call PNR_RUN,syn/config.mk,$*,$(PNR_OUT)/$*/synth/$*.v,$(PNR_SDC),$(PNR_OUT)/$*/flow) || failed=1; \
+	$(call PNR_RUN,syn/config.mk,$*,$(if $(filter $*,$(CFG_TOP)),$(PNR_BLOCK),$(PNR_OUT)/$*/synth/$*.v),$(PNR_SDC),$(PNR_OUT)/$*/flow) || failed=1; \
 	$(PYTHON3) syn/pnr_report.py $(PNR_OUT)/$*/flow $* || failed=1; \
-	if [ -n "$(filter $*,$(PNR_EQUIV_SKIP))" ]; then \
-		echo "equiv: $* not proved here, its units' routed netlists are (PNR_EQUIV_SKIP)"; \
+	if [ "$*" = $(CFG_TOP) ]; then \
+		$(call EQUIV_NETLISTS_RUN,$(PNR_BLOCK),$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \
 	else \
-		$(call EQUIV_RUN,rtl/ion_s.f,$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/synth/stages,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \
+		$(call EQUIV_RUN,$(CFG_FILES),$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/synth/stages,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \
 	fi; \
 	exit $$failed
 
+# Prove the block's netlist equal to the RTL, unit by unit, then the top
+# level with the units as black boxes
+pnr-rtl-$(CFG_TOP): $(PNR_OUT)/$(CFG_TOP)/block/done
+	@failed=0; \
+	for unit in $(filter-out $(CFG_OWN),$(CFG_UNITS)); do \
+		$(call EQUIV_UNIT_RUN,$(CFG_FILES),$(if $(filter q,$(BUILD_CFG)),$(CFG_TOP)),$$unit,$(PNR_BLOCK),$(PNR_OUT)/$(CFG_TOP)/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$$unit,$(PNR_EQUIV_BUDGET)) || failed=1; \
+	done; \
+	for unit in $(CFG_OWN); do \
+		$(call EQUIV_RUN,$(CFG_FILES),$$unit,$(PNR_OUT)/$$unit/synth/$$unit.v,$(PNR_OUT)/$$unit/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$$unit,$(PNR_EQUIV_BUDGET)) || failed=1; \
+	done; \
+	$(call EQUIV_PARTS_RUN,$(CFG_FILES),$(CFG_TOP),$(CFG_UNITS),$(PNR_BLOCK),$(PNR_OUT)/$(CFG_TOP)/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$(CFG_TOP),$(PNR_EQUIV_BUDGET)) || failed=1; \
+	exit $$failed
+
 # Run the smoke test on the block's synthesized netlist
-pnr-gate-smoke: $(PNR_OUT)/ion_top/synth/done
-	@$(call GATE_SIM_RUN,dv/gate/files.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_top,1,$(PNR_OUT)/gate-smoke,+test=smoke +seed=1 +out=$(abspath $(PNR_OUT))/gate-smoke)
+pnr-gate-smoke: $(PNR_OUT)/$(CFG_TOP)/block/done
+	@$(call GATE_SIM_RUN,dv/gate/files.f,$(PNR_BLOCK),tb_ion_top,1,$(PNR_OUT)/gate-smoke,+test=smoke +seed=1 +out=$(abspath $(PNR_OUT))/gate-smoke)
 
 # Reset the block's synthesized netlist from unknown state
-pnr-gate-reset: $(PNR_OUT)/ion_top/synth/done
-	@$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_OUT)/ion_top/synth/ion_top.v,tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
+pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
+	@$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_BLOCK),tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
 # Run every mutant of both tables against its unit's own test
 mutants: venv
