@@ -9,5 +9,6 @@ dv/top/ion_tb_if.sv
 dv/top/ion_tb_pkg.sv
 dv/top/ion_env_pkg.sv
 dv/top/ion_cov.sv
+dv/top/ion_cov_q.sv
 dv/top/tb_ion_top.sv
 dv/model/ion_fp.c

@@ -47,6 +47,10 @@ module tb_ion_top;
     .irq(reg_if.irq)
   );
 
+`ifdef ION_BUILD_Q
+  ion_cov_q cov_q (.clk(clk), .rst_n(sys.rst_n));
+`endif
+
   // Probe the accumulator's input handshake and hazard wait, for the rate figure and the
   // revisit tests. These are the only references into the design, and a netlist has no such
   // hierarchy, so the gate-level file list leaves them out.
