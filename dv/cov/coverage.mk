@@ -3,7 +3,6 @@
 COV_OUT        := $(abspath $(BUILD))/cov
 COV_BIN        := $(COV_OUT)/bin
 COV_RUN        := $(COV_OUT)/run
-COV_MERGED     := $(COV_OUT)/merged.dat
 COV_REPORT     := $(COV_OUT)/report.txt
 COV_EXCLUSIONS := dv/cov/exclusions.txt
 COV_LINE_MIN   ?= 90
@@ -19,10 +18,9 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 	-Wno-fatal -Wno-lint -Wno-style \
 	-MAKEFLAGS "OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=$(COV_OPT_SLOW)" dv/cov/coverage.vlt
 
-# Testbenches built with coverage, each a file list and its top module
-COV_BENCHES := \
+# Testbenches built with coverage, each a file list and its top module, by build
+COV_BENCHES_S := \
 	dv/top/files.f:tb_ion_top \
-	dv/top/files_q.f:tb_ion_top \
 	dv/unit/ctrl/files.f:tb_ctrl \
 	dv/unit/vermgr/files.f:tb_vermgr \
 	dv/unit/stream/files.f:tb_stream \
@@ -34,32 +32,55 @@ COV_BENCHES := \
 	dv/unit/ram/tb_ram.f:tb_ram \
 	dv/unit/ram/tb_ram_macros.f:tb_ram \
 	dv/unit/fp32_add/files.f:tb_fp32_add
+COV_BENCHES_Q := \
+	dv/top/files_q.f:tb_ion_top \
+	dv/unit/ctrl/files_q.f:tb_ctrl \
+	dv/unit/vermgr/files_q.f:tb_vermgr \
+	dv/unit/stream/files_q.f:tb_stream \
+	dv/unit/rob/files_q.f:tb_rob \
+	dv/unit/accmerge/files_q.f:tb_accmerge \
+	dv/unit/accum/files_q.f:tb_accum \
+	dv/unit/dequant/files.f:tb_dequant \
+	dv/unit/fp32_bf16_mul/files.f:tb_fp32_bf16_mul
+COV_BENCHES := $(COV_BENCHES_S) $(COV_BENCHES_Q)
+
+# Top-level tests that the coverage run leaves out, to shorten it
+COV_SKIP ?=
 
 # Every top-level test of the regression that runs the whole block, and the unit tests
-COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-read-order top-verilator-smoke, \
-	$(filter top-%,$(TESTS)))
-COV_UNIT_TESTS := test-accmerge test-accmerge-random-start test-vermgr test-vermgr-random-start \
+COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-read-order top-verilator-smoke \
+	$(COV_SKIP),$(filter top-%,$(TESTS)))
+COV_UNIT_TESTS_S := test-accmerge test-accmerge-random-start test-vermgr test-vermgr-random-start \
 	test-ctrl test-ctrl-seed2 test-ctrl-random-start test-stream test-stream-random-start \
 	test-rob test-rob-seed2 test-rob-random-start test-memport test-accum \
 	test-accum-random-start test-fifo test-fifo-random-start test-ram test-ram-macros fp32_add
+COV_UNIT_TESTS_Q := test-accmerge-q test-accmerge-q-random-start test-accum-q \
+	test-accum-q-random-start test-rob-q test-rob-q-random-start test-ctrl-q test-vermgr-q \
+	test-stream-q test-dequant test-dequant-random-start test-fp32-bf16-mul
 
 # Start the longest unit tests first, so that they do not finish last
-COV_TESTS = $(COV_UNIT_TESTS) $(COV_TOP_TESTS)
+COV_TESTS_Q = $(COV_UNIT_TESTS_Q) $(filter $(TESTS_Q),$(COV_TOP_TESTS))
+COV_TESTS_S = $(COV_UNIT_TESTS_S) $(filter-out $(TESTS_Q),$(COV_TOP_TESTS))
+COV_TESTS = $(COV_UNIT_TESTS_S) $(COV_UNIT_TESTS_Q) $(COV_TOP_TESTS)
 
 cov_bench_dir = $(COV_BIN)/$(subst /,_,$(basename $(1)))
 
+# Build of a file list, s or q, from the bench lists above
+cov_build = $(if $(filter $(1):%,$(COV_BENCHES_Q)),q,s)
+
 # In the coverage runs every simulation of a test target runs its bench's Verilator build, on
-# the target's own seed and plusargs, and must leave its coverage data
+# the target's own seed and plusargs, and must leave its coverage data, named by its build
 ifneq ($(COV_SIM),)
 SIM_RUN = echo "sim: $(2) with coverage, seed $(3), log $(4)/sim.log" && mkdir -p $(4) && \
-	rm -f $(4)/coverage.dat && \
+	rm -f $(4)/coverage_*.dat && \
 	{ if [ -x $(call cov_bench_dir,$(1))/V$(2) ]; then \
 	    $(call cov_bench_dir,$(1))/V$(2) +verilator+seed+$(3) \
-	      +verilator+coverage+file+$(4)/coverage.dat $(5) 2>&1; \
+	      +verilator+coverage+file+$(4)/coverage_$(call cov_build,$(1)).dat $(5) 2>&1; \
 	  else echo "coverage: no Verilator build of $(1) $(2)"; false; fi; \
 	  echo $$? > $(4)/sim.status; } | tee $(4)/sim.log && \
 	( exit `cat $(4)/sim.status` ) && \
-	{ test -s $(4)/coverage.dat || { echo "coverage: $(4)/coverage.dat missing"; false; }; }
+	{ test -s $(4)/coverage_$(call cov_build,$(1)).dat || \
+	  { echo "coverage: $(4)/coverage_$(call cov_build,$(1)).dat missing"; false; }; }
 SIM_RUN_RAND = $(call SIM_RUN,$(1),$(2),$(3),$(4),+verilator+rand+reset+2 $(5))
 endif
 
@@ -104,18 +125,25 @@ cov-run: venv
 	done; \
 	[ $$failed -eq 0 ] || { echo "coverage: $$failed tests failed"; exit 1; }
 
+# Merge and annotate the data of each build on its own, then report both
 coverage:
 	@start=`date +%s`; \
 	$(MAKE) --no-print-directory cov-build && $(MAKE) --no-print-directory cov-run || exit 1; \
-	data=`find $(COV_RUN) -name coverage.dat | sort`; \
-	count=`echo "$$data" | grep -c .`; \
-	echo "coverage: merging $$count data files"; \
-	[ $$count -ge $(words $(COV_TESTS)) ] || { echo "coverage: fewer data files than tests"; exit 1; }; \
-	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $$data || exit 1; \
-	rm -rf $(COV_OUT)/annotated; \
-	$(VERILATOR_COVERAGE) --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null || exit 1; \
-	$(PYTHON3) dv/cov/cov_report.py --data $(COV_MERGED) --rtl rtl --exclusions $(COV_EXCLUSIONS) \
+	for build in s q; do \
+		if [ $$build = s ]; then tests="$(COV_TESTS_S)"; else tests="$(COV_TESTS_Q)"; fi; \
+		data=`find $(COV_RUN) -name coverage_$$build.dat | sort`; \
+		count=`echo "$$data" | grep -c .`; \
+		echo "coverage: build $$build, merging $$count data files of `echo $$tests | wc -w` tests"; \
+		[ $$count -ge `echo $$tests | wc -w` ] || { echo "coverage: build $$build has fewer data files than tests"; exit 1; }; \
+		$(VERILATOR_COVERAGE) --write $(COV_OUT)/merged_$$build.dat $$data || exit 1; \
+		rm -rf $(COV_OUT)/annotated_$$build; \
+		$(VERILATOR_COVERAGE) --annotate $(COV_OUT)/annotated_$$build --annotate-min 1 \
+			$(COV_OUT)/merged_$$build.dat > /dev/null || exit 1; \
+	done; \
+	$(PYTHON3) dv/cov/cov_report.py --build S $(COV_OUT)/merged_s.dat rtl/ion_s.f \
+		--build Q $(COV_OUT)/merged_q.dat rtl/ion_q.f --rtl rtl --exclusions $(COV_EXCLUSIONS) \
 		--line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) --out $(COV_REPORT); \
 	status=$$?; \
-	echo "coverage: report in $(COV_REPORT), annotated sources in $(COV_OUT)/annotated, $$((`date +%s` - start)) s"; \
+	echo "coverage: report in $(COV_REPORT), annotated sources in $(COV_OUT)/annotated_s and" \
+		"$(COV_OUT)/annotated_q, $$((`date +%s` - start)) s"; \
 	exit $$status
