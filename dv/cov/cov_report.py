@@ -242,11 +242,14 @@ def main():
         for key, count in build_covers.items():
             covers.setdefault(key, collections.Counter())[name] += count
 
-        # Every module of the build must reach the data, or its lines would go uncounted
+        # Every module of the build that holds procedural code must reach the data, or its
+        # lines would go uncounted. Instances and continuous assignments get no points.
         for source in read_file_list(file_list, rtl):
             with open(source, encoding="utf-8") as handle:
-                has_module = re.search(r"^\s*module\b", handle.read(), re.M)
-            if has_module and source not in lines and source not in branches:
+                text = handle.read()
+            counted = (re.search(r"^\s*module\b", text, re.M) and
+                       re.search(r"\b(always\w*|initial|function)\b", text))
+            if counted and source not in lines and source not in branches:
                 file_rules = [rule for rule in rules if rule["kind"] == "file"
                               and rule["file"] == source and rule["build"] in (None, name)]
                 for rule in file_rules:
@@ -271,7 +274,7 @@ def main():
     report.append(f"cover points hit: {len(covers) - zero}/{len(covers)}")
 
     report.append("")
-    report.append("Modules of a build with no points")
+    report.append("Modules with procedural code and no points in their build's data")
     report.extend(unseen if unseen else ["none"])
 
     report.append("")
@@ -296,7 +299,7 @@ def main():
     with open(args.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")
     for line in report:
-        if line == "Modules of a build with no points":
+        if line.startswith("Modules with procedural code"):
             break
         print(line)
 
