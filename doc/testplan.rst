@@ -11,6 +11,12 @@ region. Its scoreboard computes every job's outcome with the reference model
 output beat and completion record with it. The hardest units also have
 testbenches of their own under ``dv/unit``.
 
+Both builds are verified. A build S test runs on ``ion_top`` with the build S
+configuration, from ``dv/top/files.f`` or a unit's ``files.f``. A build Q test
+runs on the build Q configuration, from ``dv/top/files_q.f`` or a unit's
+``files_q.f``, which define ``ION_BUILD_Q``, or on a unit that only build Q
+holds (the dequantizer and the binary32 by bfloat16 multiplier).
+
 ``make test`` runs every test in the simulator on its fixed seed. ``make
 coverage`` runs the same tests, on the same seeds and plusargs, in Verilator
 builds that count line, branch and user coverage, and checks the result
@@ -19,45 +25,67 @@ against the targets below.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench and each unit testbench once
-with ``--coverage-line --coverage-user``, then runs the tests ``TEST_JOBS`` at a
-time through their own make targets. A test that the simulator starts from a
-random two-state value of the design starts here from
+``make coverage`` builds the top-level testbench and each unit testbench of
+both builds once with ``--coverage-line --coverage-user``, then runs the tests
+``TEST_JOBS`` at a time through their own make targets. A test that the
+simulator starts from a random two-state value of the design starts here from
 ``+verilator+rand+reset+2``, seeded with the test's seed, which randomizes the
-testbench's variables as well as the design's. The data of all runs is merged
-into ``build/cov/merged.dat``, annotated sources go to ``build/cov/annotated``
-and ``dv/cov/cov_report.py`` writes ``build/cov/report.txt``.
+testbench's variables as well as the design's.
+
+The two builds are measured apart, because build S carries none of the Q8
+logic and build Q changes the logic of several units. Each run writes its data
+as ``coverage_s.dat`` or ``coverage_q.dat``, by the build of its testbench.
+The data of the build S runs is merged into ``build/cov/merged_s.dat`` and
+that of the build Q runs into ``build/cov/merged_q.dat``, with annotated
+sources in ``build/cov/annotated_s`` and ``build/cov/annotated_q``.
+``dv/cov/cov_report.py`` writes both builds' figures to
+``build/cov/report.txt``.
 
 The run fails when any of these holds:
 
-- a testbench does not build, a test fails or leaves no coverage data;
-- fewer than 90% of the lines, or of the branches, of ``rtl/`` are covered;
-- a cover point was never hit;
+- a testbench does not build, a test fails or leaves no coverage data, or a
+  build has fewer data files than tests;
+- fewer than 90% of the lines, or of the branches, of ``rtl/`` are covered in
+  either build, counted from that build's data alone;
+- a module of a build's file list (``rtl/ion_s.f``, ``rtl/ion_q.f``) that
+  holds an always block, an initial block or a function has no point in that
+  build's data, and no exclusion says why;
+- a cover point was never hit, or a build's data holds no cover point;
 - a line of the data or of the exclusions file is not parsed, or an exclusion
   has no reason or matches no point.
 
 A line counts as covered when every statement block that Verilator places on
-it ran. Each arm of an ``if`` and each case item is one branch. Counts are
-summed over every instance of a module and every testbench, so a line of a
-unit is covered when either its own testbench or the top-level one reaches it.
-A cover property in the RTL likewise counts over every testbench that holds
-it.
+it ran. Each arm of an ``if`` and each case item is one branch. Within a
+build, counts are summed over every instance of a module and every testbench,
+so a line of a unit is covered when either its own testbench or the top-level
+one reaches it. A line of build S is never credited with a build Q run, or the
+other way round. A cover point counts over every testbench of both builds
+that holds it, and the report gives its count in each build.
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one line each with the
-file, the lines, the kind and the reason. Only points that Verilator cannot
-count, or that only a design fault reaches, are excluded. Code that no legal
-stimulus reaches is not excluded. It is reported as missed and removed from
-the RTL instead.
+file, the lines, the kind, the build where it holds in one build only, and the
+reason. An exclusion that names a build must match a point of that build's
+data. One that names none applies to both and must match a point in at least
+one of them, because code generated only where ``Cfg.quant`` is set has no
+point in build S. Only points that Verilator cannot count, or that only a
+design fault reaches, are excluded. Code that no legal stimulus reaches is not
+excluded. It is reported as missed and removed from the RTL instead.
+
+``COV_SKIP`` names top-level tests that the coverage run leaves out. It is
+empty by default, so the run takes every test of ``make test`` that runs the
+whole block or a unit.
 
 Cover points
 ------------
 
-The cover points of the top-level environment are in two files.
+The cover points of the top-level environment are in three files.
 ``dv/top/ion_cov_pkg.sv`` holds the covergroups that the scoreboard samples
 when it accepts a completion record, and those that the memory model samples
 on an error response. ``dv/top/ion_cov.sv`` is a passive monitor of both ports,
 instantiated in ``tb_ion_top``, with covergroups on register traffic and cover
-properties on the AXI channels. Every cross is a plain cross of two
+properties on the AXI channels. ``dv/top/ion_cov_q.sv`` holds the Q8 points,
+which watch signals inside the design by hierarchical reference, and is
+instantiated only in build Q. Every cross is a plain cross of two
 coverpoints.
 
 .. list-table::
@@ -126,6 +154,33 @@ coverpoints.
      - each clock edge
      - row read held by ``ARREADY``, write beat held by ``WREADY``, a
        16-beat read, interrupt rising
+   * - ``ion_cg_q8``
+     - every completed job of a Q8 table
+     - table dimension (64 to 256 in steps of 16) by mode
+   * - ``ion_cg_q8_bag``
+     - every bag of a Q8 table that took a row, as the accumulator hands it
+       to the merge
+     - mode (sum, weighted, max) by format (fp32, bf16)
+   * - ``ion_q8_row_mod32_0``, ``ion_q8_row_mod32_16``
+     - the first released beat of each Q8 row, at the dequantizer's input
+     - a Q8 row of D mod 32 = 0, and of D mod 32 = 16
+   * - ``ion_q8_split_first_ends_first``, ``ion_q8_split_second_ends_first``
+     - the last beat of the first read of a split Q8 row, at the reorder
+       buffer's read data input
+     - that beat arriving before, and after, the last beat of the second read
+   * - ``ion_q8_split_first_part_error``, ``ion_q8_split_second_part_error``
+     - each row read beat at the reorder buffer's read data input
+     - SLVERR or DECERR on a beat of the first, and of the second, read of a
+       split Q8 row
+   * - ``ion_q8_remainder_nonzero``
+     - each product of the accumulator lanes' multipliers
+     - a Q8 weighted-sum product whose remainder (p_lo) is not zero
+   * - ``ion_q_accum_hazard_wait``
+     - each clock edge
+     - the accumulator's entry waiting on its hazard check, at the top level
+   * - ``ion_q_dequant_in_full``
+     - each clock edge
+     - the dequantizer's input queue full
 
 The non-finite classes are found by walking the bag's partials and merge tree
 with the model's own binary32 steps, and only for bags that hold a non-finite
@@ -271,14 +326,135 @@ exercise it and its cover points. The top-level tests are make targets named
      - every top-level test that runs the host service
      - ``ion_irq_rise``
 
+Build Q
+-------
+
+Build Q adds Q8 tables to everything above. Its top-level tests are the make
+targets that end in ``-q``, listed in ``TESTS_Q`` of ``dv/top/test.mk``. Those
+named ``*-q8-q``, and ``top-q8-*-q``, run on Q8 tables, or on a mix of Q8 and
+bfloat16 tables where ``+q8_pct`` sets the share of Q8 tables. The other
+``-q`` tests run the bfloat16 tests of build S on build Q. The unit tests of
+build Q are ``test-ctrl-q``, ``test-vermgr-q``, ``test-stream-q``,
+``test-rob-q``, ``test-rob-q-random-start``, ``test-accum-q``,
+``test-accum-q-random-start``, ``test-accmerge-q``,
+``test-accmerge-q-random-start``, ``test-dequant``,
+``test-dequant-random-start`` and ``test-fp32-bf16-mul``. Every Q8 row is
+checked against the reference model, whose dequantization and remainder steps
+are C ``float`` and ``double`` over DPI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - Format bit of the staged and active descriptor, capability bit, the
+       stride rule of each format, and every Q8 staging write refused in
+       build S
+     - ``top-format-regs-q``, ``top-format-regs`` (build S),
+       ``test-ctrl-q``, ``test-vermgr-q``
+     - ``ion_cg_reg.cp_event.stage_refused_malformed``
+   * - Q8 tables of every dimension from 64 to 256, in every mode and output
+       format
+     - ``top-q8-dims-q``, ``top-q8-split-q``, ``top-bq3-q``,
+       ``test-stream-q``, ``test-rob-q``
+     - ``ion_cg_q8.x_q8_dim_mode``, ``ion_cg_q8_bag.x_mode_fmt``,
+       ``ion_q8_row_mod32_0``, ``ion_q8_row_mod32_16``
+   * - Dequantization of each code with its row's scale and bias, bit-exact,
+       with non-finite, subnormal and huge scales and biases
+     - ``test-dequant``, ``test-dequant-random-start``,
+       ``test-fp32-bf16-mul``, ``top-q8-directed-q``, ``top-q8-dims-q``
+     - none
+   * - Weighted sum of Q8 rows with the product's remainder, the fifth
+       addition and a first row that starts its compensation from it
+     - ``test-accum-q``, ``test-accmerge-q``, ``test-fp32-bf16-mul``,
+       ``top-q8-directed-q`` (the weighted pair of the design review and
+       rows like it), ``top-q8-dims-q``
+     - ``ion_q8_remainder_nonzero``
+   * - Sum and max of Q8 rows, which never take the fifth addition, and
+       signed zeros
+     - ``test-accum-q``, ``test-accmerge-q``, ``top-q8-directed-q``
+     - ``ion_cg_q8_bag.x_mode_fmt``
+   * - Bfloat16 tables in build Q, bit for bit as in build S
+     - ``top-smoke-q``, ``top-random-1-q``, ``top-corners-q``,
+       ``top-errors-q``, ``top-commit-between-bags-q``, ``top-bq3-q``, the
+       bfloat16 phases of ``test-accum-q`` and ``test-accmerge-q``
+     - the build S points, counted in build Q
+   * - Bfloat16 and Q8 jobs back to back on one ring and across rings
+     - ``top-q8-mixed-q``, ``top-random-q8-q``, ``top-order-q8-q``,
+       ``top-commits-q8-q``, ``top-traffic-q8-q``
+     - ``ion_cg_job.x_mode_fmt``
+   * - A commit that turns a table from bfloat16 to Q8 and back, between
+       jobs and between two bags of one job
+     - ``top-q8-format-commit-q``, ``top-commits-q8-q``,
+       ``top-traffic-q8-q``
+     - ``ion_cg_commit.cp_commit.between_bags``
+   * - Q8 rows split at 4 KB, both reads always issued, returned in either
+       order
+     - ``top-q8-split-q``, ``top-q8-abort-q``, ``test-stream-q``,
+       ``test-rob-q``
+     - ``ion_q8_split_first_ends_first``,
+       ``ion_q8_split_second_ends_first``, ``ion_cg_page.cp_page.row``
+   * - A Q8 row released when all its beats have arrived, its last beat
+       first, then the others in order, each exactly once
+     - ``test-rob-q``, ``test-rob-q-random-start``, ``top-q8-split-q``,
+       ``top-order-q8-q`` (assertions in ``ion_dequant`` check the order at
+       the top level)
+     - ``ion_q8_row_mod32_0``, ``ion_q8_row_mod32_16``
+   * - SLVERR or DECERR on either read of a split Q8 row, and a row's error
+       on every group of that row
+     - ``top-q8-split-q``, ``top-q8-errors-q``, ``top-errors-q8-q``,
+       ``test-rob-q``, ``test-dequant``
+     - ``ion_q8_split_first_part_error``,
+       ``ion_q8_split_second_part_error``, ``ion_cg_error.x_access_resp``
+   * - Index past the row count, empty bags and bags over 4,096 rows on Q8
+       tables
+     - ``top-q8-errors-q``, ``top-errors-q8-q``
+     - ``ion_cg_status``
+   * - Abort of a ring streaming Q8 rows, between the two reads of a split
+       row among others
+     - ``top-q8-abort-q``, ``top-abort-q8-q``, ``test-stream-q``
+     - ``ion_cg_status.cp_status.aborted``
+   * - Reset with 128 Q8 row reads outstanding, and reset of the
+       dequantizer in mid-traffic
+     - ``top-reset-outstanding-q8-q``, ``test-dequant``,
+       ``test-dequant-random-start``
+     - ``ion_reset_all_reads_out``, ``ion_all_reads_out``
+   * - One group per cycle through the dequantizer, its queues filling
+       under backpressure
+     - ``test-dequant`` (rate and stall phases), ``top-q8-rate-q``, which
+       states the share of cycles in which the accumulator takes a group
+       and does not fail on it
+     - ``ion_q_dequant_in_full``
+   * - The accumulator's hazard wait, reached by rows of a poisoned bag
+     - ``top-bq3-q``, ``top-bq3`` (build S), ``test-accum-q``
+     - ``ion_q_accum_hazard_wait``, ``ion_accum_hazard_wait_cover``
+   * - Q8 bags built to cancel, within the error bound
+     - ``top-q8-cancel-q``
+     - none
+
 Known gaps
 ----------
 
 The replay of ``dv/py`` does not read the dump of ``top-reg-events``, which
 writes no bag. The non-finite and tie classifications look only at
-the bags described above, so they can miss an event in a larger bag. The
-accumulator's hazard wait (``ion_accum_hazard_wait_cover``) is reached only in
-the accumulator's own testbench. No top-level test reaches it.
+the bags described above, so they can miss an event in a larger bag.
+
+Some branches and lines are reported missed by ``make coverage``, and none of
+them is excluded:
+
+- In both builds, the arms of the order checks in ``ion_ctrl_admit`` and
+  ``ion_memport`` that only a broken order takes.
+- In build S, the arm of the reorder buffer's shadow tag state that frees
+  the tag of a joined Q8 read, because only a Q8 row has one.
+- In build Q, the abort of a job whose walk waits for its next bag. Only
+  ``top-reset-mid``, a build S test, reaches it.
+- In build Q, a rebase of the upper descriptor or completion address of an
+  enabled ring, refused, and a ``STAGE_DIM`` write without its second byte.
+  Only ``top-reg-events``, ``test-ctrl-seed2`` and
+  ``test-ctrl-random-start`` make these writes, and they run in build S
+  only.
 
 The check of the row read order leaves some points open, because the
 specification does not fix them. It does not compare AXI IDs with the issue
