@@ -8,8 +8,12 @@ reads in flight on one 256-bit AXI4 manager port. Its results do not depend on
 the order in which memory returns data. The host can swap table versions and
 reconfigure rings while jobs run.
 
-This repository holds build S, which reads bfloat16 tables. It is release
-1.0 of the block.
+Two builds ship from the same sources. Build S reads bfloat16 tables. Build Q
+also reads row-wise 8-bit (Q8) tables with a binary32 scale and bias per row,
+and a bfloat16 table behaves in build Q exactly as in build S, bit for bit.
+The build is a value of the configuration struct (`IonCfgS` or `IonCfgQ` in
+`ion_pkg`), and the Q logic is generated only where it enables it.
+Release 1.0 of the block was build S alone.
 
 ```
              AXI4-Lite
@@ -46,6 +50,13 @@ This repository holds build S, which reads bfloat16 tables. It is release
   per-version hold tracking and retire events.
 - Errors are contained to a bag, a job or a ring. A bad index or a failed row
   read poisons one bag, and no AXI error stops the engine.
+- Build Q: Q8 tables of 64 to 256 dimensions, mixed freely with bfloat16
+  tables, with the format staged and committed like the rest of a descriptor.
+  Each element is dequantized as `scale * q + bias` in binary32, and in
+  weighted-sum mode the product with the weight is carried as an exact pair
+  whose remainder enters the Kahan compensation, so the error bound of build S
+  holds unchanged. A Q8 row is released only when all its beats have arrived,
+  and the accumulator takes one group of 16 values per cycle for both formats.
 
 The block's behaviour at its ports is specified in
 [doc/interface.rst](doc/interface.rst). [doc/guide.rst](doc/guide.rst) is the
@@ -69,12 +80,28 @@ It runs, in this order:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on build S |
+| `make lint` | Verilator `-Wall` and slang on build S and on build Q |
 | `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump |
-| `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, read tracker, version manager, fetch, admission and memory port at reduced sizes |
-| `make coverage` | every test of `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets |
-| `make mutants` | the two mutant tables (deliberate one-line bugs, applied to copies) against the unit tests |
+| `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds |
+| `make formal` | SymbiYosys proofs of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port at reduced sizes |
+| `make coverage` | every test of `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
+| `make mutants` | the three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic |
+
+Tests run on the build that they name. Every unit test without a `-q`
+suffix runs on build S, and `test-ctrl-q`, `test-vermgr-q`, `test-stream-q`,
+`test-rob-q`, `test-accum-q` and `test-accmerge-q` run the same testbenches on
+build Q, with their Q8 cases added. `test-dequant` and `test-fp32-bf16-mul`
+test units that only build Q has. At the top level:
+
+| Build | Tests |
+| --- | --- |
+| S | every `top-*` test without a `-q` suffix, among them `top-format-regs` (build S refuses Q8 staging) and `top-bq3` |
+| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q` |
+| Q, Q8 and mixed tables | `top-q8-dims-q`, `top-q8-mixed-q`, `top-q8-format-commit-q`, `top-q8-split-q`, `top-q8-errors-q`, `top-q8-abort-q`, `top-q8-directed-q`, `top-q8-cancel-q`, `top-q8-rate-q`, `top-random-q8-q`, `top-order-q8-q`, `top-errors-q8-q`, `top-abort-q8-q`, `top-commits-q8-q`, `top-reset-outstanding-q8-q`, `top-traffic-q8-q` |
+
+The bfloat16 tests on build Q use the same seeds and stimulus as their build S
+twins and check the same bits against the same model. Each top-level test's
+dump is replayed by `py-replay-<run>` and checked by `py-bound-top`.
 
 `.ci/run` installs what a fresh machine lacks and calls `make ci`. These run
 outside CI:
@@ -95,7 +122,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL, with `ion_s.f` listing build S |
+| `rtl/` | the RTL, with `ion_s.f` listing build S and `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration |
 | `rtl/lib/` | shared leaves: binary32 adder, bf16 multiplier, FIFO, RAM wrapper |
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | the class-based top-level testbench and its cover points |
@@ -199,9 +226,27 @@ macros are placeholders, so this changes no real layout.
   memory port, taken only when the design breaks the order that those
   assertions check. The accumulator's hazard wait is reached only in its own
   testbench.
-- Build Q (row-wise 8-bit tables) is not built. Its rule for rows split at a
-  4 KB page (release only when both reads have returned) is in the design
-  review table but not in the RTL.
+- Build Q is synthesized at full size but not laid out: `make pnr` lays out
+  build S only, and build Q has no place-and-route, equivalence or gate-level
+  run yet. A synthesis of build Q at full size (the synthesis script on
+  `rtl/ion_q.f` with top `ion_top_q` and the synthesis SDC, run by hand, not by
+  a make target) gives 648,419 cells, 136,664 flops, 66 register-file tiles and
+  107,754 µm². It meets 1,739 ps by the tool's layout estimate with 59 ps to
+  spare, but with ideal clocks and no repair it is 147.3 ps short, in the
+  three stages of the binary32 by bf16 multiplier of the dequantizer and the
+  accumulator lanes (the worst path runs from the dequantizer's group select
+  into a multiplier's partial products). Two restructurings of the multiplier
+  were tried and were worse, so the three-stage version stands.
+- `make synth` synthesizes build S alone. The figures of build Q above come
+  from a run of the same script by hand.
+- The dequantizer takes its output ready from the accumulator in the same
+  cycle, into its credit count and input queue, so the accumulator's input
+  decision and the dequantizer's issue form one combinational path. It is not
+  among the worst paths of the synthesis above.
+- When a bfloat16 row is followed by a Q8 row whose dimension is a multiple
+  of 32, the dequantizer can lose one group cycle at the boundary, because a
+  bfloat16 row leaves its input queue no lead to hide the scale beat in
+  (`test-dequant` allows and counts it).
 - Two host rules are not checked by the engine: the producer index must not
   lead the completion records read by more than the ring size, and a commit
   must not reuse the generation of a version whose retire event is unpopped.
