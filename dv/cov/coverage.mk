@@ -44,8 +44,12 @@ COV_BENCHES_Q := \
 	dv/unit/fp32_bf16_mul/files.f:tb_fp32_bf16_mul
 COV_BENCHES := $(COV_BENCHES_S) $(COV_BENCHES_Q)
 
-# Top-level tests that the coverage run leaves out, to shorten it
-COV_SKIP ?=
+# Top-level tests of build Q that the coverage run leaves out, to shorten it. A
+# run without them gave the same figures, misses and cover points as a run with
+# them, because every point that they reach is reached by another test too.
+COV_SKIP ?= top-q8-rate-q top-errors-q8-q top-order-q8-q top-abort-q8-q top-random-q8-q \
+	top-q8-errors-q top-q8-cancel-q top-random-1-q top-q8-format-commit-q top-q8-abort-q \
+	top-commit-between-bags-q top-q8-directed-q top-smoke-q
 
 # Every top-level test of the regression that runs the whole block, and the unit tests
 COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-read-order top-verilator-smoke \
