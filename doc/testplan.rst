@@ -71,9 +71,12 @@ point in build S. Only points that Verilator cannot count, or that only a
 design fault reaches, are excluded. Code that no legal stimulus reaches is not
 excluded. It is reported as missed and removed from the RTL instead.
 
-``COV_SKIP`` names top-level tests that the coverage run leaves out. It is
-empty by default, so the run takes every test of ``make test`` that runs the
-whole block or a unit.
+``COV_SKIP`` names top-level tests that the coverage run leaves out. By
+default it names 13 build Q tests whose lines, branches and cover points other
+tests reach too. A run without them gave the same figures, the same misses and
+every cover point, and it saves about a fifth of the test phase. Set
+``COV_SKIP=`` to run every test of ``make test`` that runs the whole block or a
+unit.
 
 Cover points
 ------------
