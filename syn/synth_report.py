@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesis report of build S against the storage plan."""
+"""Synthesis report of either build against the storage plan."""
 
 import argparse
 import re
@@ -33,6 +33,10 @@ FLOP_ARRAYS = [
 
 PATHS_SHOWN = 10
 
+# The top of build Q holds the block as this instance, so its paths are
+# compared with the plan without it
+WRAPPER_PREFIX = "u_top."
+
 SCALARS = {
     "design": str,
     "period_ps": float,
@@ -56,6 +60,11 @@ def register_group(pin):
     return re.sub(r"\[[^\]]*\]", "", name)
 
 
+def unwrap(name):
+    """Drop the build Q wrapper's instance from an instance path."""
+    return name[len(WRAPPER_PREFIX):] if name.startswith(WRAPPER_PREFIX) else name
+
+
 def read_summary(path):
     summary = {"macro_group": [], "flop_group": [], "path": []}
     ended = False
@@ -74,9 +83,9 @@ def read_summary(path):
                 elif key == "estimate_slack_ps" and len(fields) == 4:
                     summary[key] = (float(fields[1]), fields[2], fields[3])
                 elif key == "macro_group" and len(fields) == 4:
-                    summary[key].append((fields[1], fields[2], int(fields[3])))
+                    summary[key].append((unwrap(fields[1]), fields[2], int(fields[3])))
                 elif key == "flop_group" and len(fields) == 3:
-                    summary[key].append((fields[1], int(fields[2])))
+                    summary[key].append((unwrap(fields[1]), int(fields[2])))
                 elif key == "path" and len(fields) == 4:
                     summary[key].append((float(fields[1]), fields[2], fields[3]))
                 else:
