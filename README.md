@@ -109,8 +109,8 @@ outside CI:
 | Target | What it does |
 | --- | --- |
 | `make model` | runs the Murphi models with rumur |
-| `make synth` | synthesizes build S at full size for ASAP7 at 575 MHz and checks the storage plan |
-| `make pnr` | synthesizes, places and routes the whole block and then each unit at full size, checks the sign-off reports, proves each unit's routed netlist equal to its RTL, and runs the smoke test and a reset from unknown state on the block's synthesized netlist (about 25 minutes on 8 cores) |
+| `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build |
+| `make pnr` | for the build that `BUILD_CFG` picks, synthesizes the whole block with its units kept apart, places and routes it and (in build S) each unit at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and in build S runs the smoke test and a reset from unknown state on the block's synthesized netlist |
 
 The random traffic test runs longer with
 `make top-traffic-1 TRAFFIC_ARGS="+traffic_cycles=600000 +max_cycles=3000000"`.
@@ -144,7 +144,7 @@ Each figure below was measured by the make target named with it, on an
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests, directed and random, assertions on | 93 passed, 0 failed | all pass | `make test` |
+| Unit and top-level tests of both builds, directed and random, assertions on, with the replay and bound check of every dump | 155 passed, 0 failed | all pass | `make test` |
 | Row data share of read-channel cycles, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles, 72 jobs | 96.87% (134,631 row-data cycles of 138,980) | at least 85% | `make test` (`top-util`) |
 | The same stimulus and memory seed with a commit every 2,000 cycles | 96.51% (134,631 of 139,499), 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util`) |
 | Row data share of rings 0 to 6, 63 jobs, while ring 7 runs a steady stream of small jobs and is left alone, then paused, drained, rebased and resized over and over, same stimulus and memory seed | 94.29% and 94.84% over beats 13,832 to 124,488 of 138,320, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util`) |
@@ -154,10 +154,16 @@ Each figure below was measured by the make target named with it, on an
 | Binary32 adder and bf16 multiplier against Berkeley SoftFloat | 404,794 vectors, no mismatch | no mismatch | `make test` (`fp32_add`) |
 | Merge cycles per beat of a bag of n rows, steady state, n = 1 to 8 | 1.00, 2.00, 3.00, 4.00, 4.96, 6.00, 7.00, 8.00 | min(n, 8) | `make test` (`test-accmerge`) |
 | Formal proofs at reduced sizes | 22 of 22 pass, 15 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles, build Q's Q8 arrival, data and progress proofs bounded at 14, 14 and 17 cycles, and one cover task | all pass | `make formal` |
-| Line and branch coverage of `rtl/`, and cover points | 100.0% of lines (1,231 of 1,231), 99.5% of branches (786 of 790), 161 of 161 cover points | 90%, 90%, every point | `make coverage` |
-| Mutants killed by the unit tests | 40 of 40 killed, 30 of the first table and 10 of the second | all but at most two | `make mutants` |
-| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 80 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -58.2 ps over 186 endpoints | met | `make synth` |
-| Cells, flops, register-file tiles and area after synthesis | 511,203 cells, 107,657 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 88,599 µm² | | `make synth` |
+| Line and branch coverage of `rtl/` in build S, on the data of the build S runs | 100.0% of lines, 99.4% of branches | 90%, 90% | `make coverage` |
+| Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 99.2% of branches | 90%, 90% | `make coverage` |
+| Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
+| Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
+| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | missed by 12.0 ps by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -143.9 ps over 87 endpoints (see the known issues) | met | `make synth` |
+| Cells, flops, register-file tiles and area of build S after synthesis | 527,876 cells, 107,673 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 89,974 µm² | | `make synth` |
+| Synthesis of build Q at full size, same corner and constraints | met with 45 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -255.9 ps over 702 endpoints (see the known issues); 663,927 cells, 136,661 flops, the same 66 tiles as build S, 109,301 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
+| Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
+| Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
 | Layout of the whole block at full size, WC and BC corners | 575,992 cells and 67 register-file macros, 93,577 µm² of cells at 47.2% utilization; setup slack 151.1 ps (WC) and 652.7 ps (BC), hold slack 41.3 ps (WC) and 11.1 ps (BC); every net routed, no router DRC violation; not proved (see the known issues) | no negative slack, no DRC violation, equivalent | `make pnr` |
 | Layout of `ion_merge` at full size, WC and BC corners | 263,664 cells and 12 register-file macros, 35,103 µm² of cells at 49.4% utilization; setup slack 130.0 ps (WC) and 338.7 ps (BC), hold slack 42.7 ps (WC) and 11.3 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
 | Layout of `ion_accum` at full size, WC and BC corners | 170,237 cells and 32 register-file macros, 29,944 µm² of cells at 47.7% utilization; setup slack 39.3 ps (WC) and 617.3 ps (BC), hold slack 35.0 ps (WC) and 14.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
@@ -167,13 +173,16 @@ Each figure below was measured by the make target named with it, on an
 | Layout of `ion_rob` at full size, WC and BC corners | 22,339 cells and 20 register-file macros, 8,067 µm² of cells at 49.8% utilization; setup slack 150.6 ps (WC) and 388.3 ps (BC), hold slack 75.4 ps (WC) and 15.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
 | Layout of `ion_memport` at full size, WC and BC corners | 9,696 cells and no macro, 1,080 µm² of cells at 64.5% utilization; setup slack 399.4 ps (WC) and 462.0 ps (BC), hold slack 34.9 ps (WC) and 11.4 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
 | The block's synthesized netlist in the simulator | `top-smoke` passes (206 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` |
-| Murphi models, states explored | versions 7,999,656, read tracker 3,183,232, no error or deadlock | no error | `make model` |
+| Murphi models, states explored | versions 7,999,656, read tracker 3,183,232, read tracker with Q8 rows 2,925,024, no error or deadlock | no error | `make model` |
 
-`make pnr` lays out the whole block at full size, and then each of its units
-alone, from one config and one SDC. The whole block's layout checks timing
-between the units. Its routed netlist is not proved equal to the RTL, because
-that proof ended undecided after an hour, so the logic is proved equal unit by
-unit on the routed netlists of the unit layouts (see the known issues). The
+The layout rows above are those of release 1.0, made on its sources by the
+`make pnr` of that release. It laid out the whole block at full size, and then
+each of its units alone, from one config and one SDC, and proved the logic
+equal unit by unit on the routed netlists of the unit layouts, because the
+proof of the whole block's routed netlist against the RTL ended undecided
+after an hour. `make pnr` now proves the whole block in steps that each
+decide instead, but no run of it on these sources is listed yet (see the
+known issues). The
 layouts use copies of the register-file abstracts whose M4 rails and
 obstruction are moved back from the pin column (`syn/regfile_lef.py`), because
 the platform's abstracts leave no room for the router to reach the pins. The
@@ -181,23 +190,31 @@ macros are placeholders, so this changes no real layout.
 
 ## Known issues
 
-- With ideal clocks and no repair, `make synth` shows 186 endpoints below zero,
-  worst -58.2 ps, all in stage 1 of the accumulator lanes' adders (the
-  operand register into `u_add_y`'s alignment, and `u_add_y`'s sum into
-  `u_add_t`'s alignment). Every other path has at least 24.9 ps to spare. The
-  synthesis tool spends the time that the RTL frees on area, so the failing
-  paths move between runs of the tool when the RTL changes. The paths closed
-  in the RTL before these (the streamer's drop counter and walker, the fetch
-  turn counter and the merge nodes' third adder) no longer appear. The layout
-  of the whole block and of each unit meets timing after repair, and the
-  synthesis tool's estimate meets the clock.
-- The routed netlist of the whole block is not proved equal to the RTL. A run of
-  that proof (`make pnr-ion_top`, before the merge node's tied inputs were
-  removed) ended undecided after 3,478 s of its 3,600 s budget, with no
-  difference found, so `make pnr` skips it (`PNR_EQUIV_SKIP`) and proves each
-  unit's routed netlist instead. The layout SDC holds back no clock
-  uncertainty, and the thinnest margins are 39.3 ps of setup slack at WC
-  (`ion_accum`) and 11.1 ps of hold slack at BC (the whole block).
+- `make synth` of build S fails on these sources: the synthesis tool's layout
+  estimate misses the clock by 12.0 ps, on the path from the accumulator's
+  input register into a lane's bf16 multiplier. With ideal clocks and no
+  repair, 87 endpoints are below zero, worst -143.9 ps, from the merge tree's
+  step register into a node's operands, then the version manager's drain
+  select (-101.5 ps), a merge node's alignment (-73.8 ps), the fetch count
+  (-38.6 ps) and the streamer's bag limit (-12.2 ps). The adder's alignment
+  stage was shortened (the raw exponent difference drives the shifters), which
+  took the accumulator lanes' adders, the worst paths of release 1.0 at
+  -58.2 ps, to 69 ps and more. Before the build Q units were integrated, that
+  change gave a layout estimate met with 93 ps to spare and an ideal-clock
+  worst of -73.7 ps. The synthesis tool spends the time that the RTL frees on
+  area, so the failing paths move between runs when the RTL changes. The
+  layouts below were made on the sources of release 1.0.
+- The routed netlist of the whole block is not proved equal to the RTL on
+  these sources. In release 1.0 that proof ended undecided after 3,478 s of
+  its 3,600 s budget, with no difference found, and each unit's routed netlist
+  was proved instead. `make pnr` now splits it into a proof of the routed
+  netlist against the block's synthesized netlist, whose units are kept apart,
+  and proofs of each of those units against its RTL, but the chain has not
+  yet been run to the end on these sources. The layouts in the results were
+  made with no clock uncertainty, and their thinnest margins are 39.3 ps of
+  setup slack at WC (`ion_accum`) and 11.1 ps of hold slack at BC (the whole
+  block). The layout SDC now holds back 50 ps of setup and 10 ps of hold
+  uncertainty, and no layout of these sources with it is listed here yet.
 - The gate-level smoke test runs on the block's synthesized netlist with no
   delays, not on a routed netlist. The equivalence proofs let unknown values of
   the reference match anything (`golden_x: dont_care`), because the reference
@@ -220,25 +237,28 @@ macros are placeholders, so this changes no real layout.
   find work, and one seed is run. A retired region is flagged by
   the memory model, not overwritten.
 - Coverage excludes a few function branches that end in `return`, which
-  Verilator 5.052 never counts, and two assertion bookkeeping branches
-  (`dv/cov/exclusions.txt` gives each). The four branches that `make coverage`
-  reports missed are assertion bookkeeping in the admission stage and the
-  memory port, taken only when the design breaks the order that those
-  assertions check. The accumulator's hazard wait is reached only in its own
-  testbench.
-- Build Q is synthesized at full size but not laid out: `make pnr` lays out
-  build S only, and build Q has no place-and-route, equivalence or gate-level
-  run yet. A synthesis of build Q at full size (the synthesis script on
-  `rtl/ion_q.f` with top `ion_top_q` and the synthesis SDC, run by hand, not by
-  a make target) gives 648,419 cells, 136,664 flops, 66 register-file tiles and
-  107,754 µm². It meets 1,739 ps by the tool's layout estimate with 59 ps to
-  spare, but with ideal clocks and no repair it is 147.3 ps short, in the
-  three stages of the binary32 by bf16 multiplier of the dequantizer and the
-  accumulator lanes (the worst path runs from the dequantizer's group select
-  into a multiplier's partial products). Two restructurings of the multiplier
-  were tried and were worse, so the three-stage version stands.
-- `make synth` synthesizes build S alone. The figures of build Q above come
-  from a run of the same script by hand.
+  Verilator 5.052 never counts, two assertion bookkeeping branches, and the
+  bf16 multiplier in build Q, which lists it but does not use it
+  (`dv/cov/exclusions.txt` gives each). Four branches that `make coverage`
+  reports missed in both builds are assertion bookkeeping in the admission
+  stage and the memory port, taken only when the design breaks the order that
+  those assertions check. In build S it also misses a branch of the read
+  tracker's check-only state that only Q8 rows take. In build Q it misses a
+  job aborted while its walk waits for the next bag and three register writes
+  (a `STAGE_DIM` write without its second byte, and refused rebases of an
+  enabled ring's upper addresses), because the tests that make them run on
+  build S only.
+- Build Q is synthesized at full size but not laid out: no place-and-route,
+  equivalence or gate-level run of build Q has been made yet, although
+  `make pnr BUILD_CFG=q` is set up for it. `make synth BUILD_CFG=q` meets
+  1,739 ps by the tool's layout estimate with 45 ps to spare, but with ideal
+  clocks and no repair it is 255.9 ps short, mostly in the binary32 by bf16
+  multipliers of the dequantizer and the accumulator lanes: the dequantizer's
+  input queue read into a multiplier's partial products (-255.9 ps), a
+  multiplier's second stage (-205.6 ps in the dequantizer, -79.9 ps in the
+  accumulator lanes) and its third (-109.1 ps). The multiplier was split into
+  three stages for this, and two restructurings of it were tried and were
+  worse.
 - The dequantizer takes its output ready from the accumulator in the same
   cycle, into its credit count and input queue, so the accumulator's input
   decision and the dequantizer's issue form one combinational path. It is not
