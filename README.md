@@ -164,25 +164,30 @@ Each figure below was measured by the make target named with it, on an
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
-| Layout of the whole block at full size, WC and BC corners | 575,992 cells and 67 register-file macros, 93,577 µm² of cells at 47.2% utilization; setup slack 151.1 ps (WC) and 652.7 ps (BC), hold slack 41.3 ps (WC) and 11.1 ps (BC); every net routed, no router DRC violation; not proved (see the known issues) | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_merge` at full size, WC and BC corners | 263,664 cells and 12 register-file macros, 35,103 µm² of cells at 49.4% utilization; setup slack 130.0 ps (WC) and 338.7 ps (BC), hold slack 42.7 ps (WC) and 11.3 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_accum` at full size, WC and BC corners | 170,237 cells and 32 register-file macros, 29,944 µm² of cells at 47.7% utilization; setup slack 39.3 ps (WC) and 617.3 ps (BC), hold slack 35.0 ps (WC) and 14.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_stream` at full size, WC and BC corners | 81,108 cells and no macro, 11,012 µm² of cells at 51.1% utilization; setup slack 173.5 ps (WC) and 682.9 ps (BC), hold slack 68.4 ps (WC) and 28.8 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_ctrl` at full size, WC and BC corners | 69,327 cells and no macro, 9,520 µm² of cells at 54.0% utilization; setup slack 292.9 ps (WC) and 739.3 ps (BC), hold slack 75.4 ps (WC) and 34.2 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_vermgr` at full size, WC and BC corners | 24,963 cells and 3 register-file macros, 4,093 µm² of cells at 50.2% utilization; setup slack 61.4 ps (WC) and 300.1 ps (BC), hold slack 75.3 ps (WC) and 34.1 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_rob` at full size, WC and BC corners | 22,339 cells and 20 register-file macros, 8,067 µm² of cells at 49.8% utilization; setup slack 150.6 ps (WC) and 388.3 ps (BC), hold slack 75.4 ps (WC) and 15.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| Layout of `ion_memport` at full size, WC and BC corners | 9,696 cells and no macro, 1,080 µm² of cells at 64.5% utilization; setup slack 399.4 ps (WC) and 462.0 ps (BC), hold slack 34.9 ps (WC) and 11.4 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL | no negative slack, no DRC violation, equivalent | `make pnr` |
-| The block's synthesized netlist in the simulator | `top-smoke` passes (206 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` |
+| Layout of the whole block at full size, WC and BC corners, after 50 ps of setup and 10 ps of hold uncertainty | 599,014 cells and 67 register-file macros, 95,497 µm² of cells at 47.3% utilization; setup slack 73.5 ps (WC) and 610.4 ps (BC), hold slack 35.5 ps (WC) and 1.9 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the netlist that was laid out (17 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_top`) |
+| The block's netlist against the RTL, unit by unit | `ion_merge` (from its own synthesis run) 133 s, `ion_accum` 119 s, `ion_ctrl` 107 s, `ion_stream` 77 s, `ion_rob` 19 s, `ion_vermgr` 16 s, `ion_memport` 8 s, and the top level with the units as black boxes under 1 s, each equivalent | equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-rtl-ion_top`) |
+| Layout of `ion_merge` at full size, WC and BC corners | 272,637 cells and 12 register-file macros, 35,960 µm² of cells at 49.3% utilization; setup slack 75.0 ps (WC) and 289.2 ps (BC), hold slack 27.3 ps (WC) and 1.8 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (168 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_merge`) |
+| Layout of `ion_accum` at full size, WC and BC corners | 175,900 cells and 32 register-file macros, 30,513 µm² of cells at 47.7% utilization; setup slack 36.7 ps (WC) and 578.0 ps (BC), hold slack 29.3 ps (WC) and 7.8 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (64 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_accum`) |
+| Layout of `ion_stream` at full size, WC and BC corners | 81,272 cells and no macro, 11,051 µm² of cells at 51.2% utilization; setup slack 84.5 ps (WC) and 631.8 ps (BC), hold slack 56.2 ps (WC) and 17.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (28 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_stream`) |
+| Layout of `ion_ctrl` at full size, WC and BC corners | 69,231 cells and no macro, 9,549 µm² of cells at 54.2% utilization; setup slack 153.6 ps (WC) and 641.4 ps (BC), hold slack 64.1 ps (WC) and 23.6 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (54 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_ctrl`) |
+| Layout of `ion_vermgr` at full size, WC and BC corners | 25,028 cells and 3 register-file macros, 4,114 µm² of cells at 50.4% utilization; setup slack 67.6 ps (WC) and 268.6 ps (BC), hold slack 65.0 ps (WC) and 24.0 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (10 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_vermgr`) |
+| Layout of `ion_rob` at full size, WC and BC corners | 24,399 cells and 20 register-file macros, 8,214 µm² of cells at 50.7% utilization; setup slack 128.8 ps (WC) and 330.8 ps (BC), hold slack 64.3 ps (WC) and 16.7 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (5 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_rob`) |
+| Layout of `ion_memport` at full size, WC and BC corners | 10,571 cells and no macro, 1,137 µm² of cells at 67.9% utilization; setup slack 348.9 ps (WC) and 411.6 ps (BC), hold slack 31.2 ps (WC) and 10.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (2 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_memport`) |
+| The block's netlist in the simulator | `top-smoke` passes (206 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` on build S before the build Q units were integrated (`pnr-gate-smoke`, `pnr-gate-reset`) |
 | Murphi models, states explored | versions 7,999,656, read tracker 3,183,232, read tracker with Q8 rows 2,925,024, no error or deadlock | no error | `make model` |
 
-The layout rows above are those of release 1.0, made on its sources by the
-`make pnr` of that release. It laid out the whole block at full size, and then
-each of its units alone, from one config and one SDC, and proved the logic
-equal unit by unit on the routed netlists of the unit layouts, because the
-proof of the whole block's routed netlist against the RTL ended undecided
-after an hour. `make pnr` now proves the whole block in steps that each
-decide instead, but no run of it on these sources is listed yet (see the
-known issues). The
+The layout and proof rows above were measured by `make pnr` on the build S
+sources just before the build Q units were integrated (the adder's shortened
+alignment stage and the layout SDC with its clock uncertainty included), with
+the layout steps run one at a time with `PNR_CORES=4`. The build Q
+integration changed build S's accumulator input, streamer, registers and
+version manager since, so these figures are not those of the final sources.
+`make pnr` lays out the whole block at full size, and then each of its units
+alone, from one config and one SDC. The SDC holds back 50 ps of setup and
+10 ps of hold as clock uncertainty, for clock jitter and on-chip variation,
+which the flow does not model. The whole block's routed netlist is proved
+equal to the netlist that was laid out, and that netlist, whose units
+synthesis keeps apart, is proved equal to the RTL unit by unit. The
 layouts use copies of the register-file abstracts whose M4 rails and
 obstruction are moved back from the pin column (`syn/regfile_lef.py`), because
 the platform's abstracts leave no room for the router to reach the pins. The
@@ -202,19 +207,12 @@ macros are placeholders, so this changes no real layout.
   -58.2 ps, to 69 ps and more. Before the build Q units were integrated, that
   change gave a layout estimate met with 93 ps to spare and an ideal-clock
   worst of -73.7 ps. The synthesis tool spends the time that the RTL frees on
-  area, so the failing paths move between runs when the RTL changes. The
-  layouts below were made on the sources of release 1.0.
-- The routed netlist of the whole block is not proved equal to the RTL on
-  these sources. In release 1.0 that proof ended undecided after 3,478 s of
-  its 3,600 s budget, with no difference found, and each unit's routed netlist
-  was proved instead. `make pnr` now splits it into a proof of the routed
-  netlist against the block's synthesized netlist, whose units are kept apart,
-  and proofs of each of those units against its RTL, but the chain has not
-  yet been run to the end on these sources. The layouts in the results were
-  made with no clock uncertainty, and their thinnest margins are 39.3 ps of
-  setup slack at WC (`ion_accum`) and 11.1 ps of hold slack at BC (the whole
-  block). The layout SDC now holds back 50 ps of setup and 10 ps of hold
-  uncertainty, and no layout of these sources with it is listed here yet.
+  area, so the failing paths move between runs when the RTL changes.
+- No layout of the final sources is listed: the build S layout and its
+  proofs above were made just before the build Q units were integrated, and
+  build Q has not been laid out. The thinnest margins of that build S layout,
+  after 50 ps of setup and 10 ps of hold uncertainty, are 36.7 ps of setup
+  slack at WC (`ion_accum`) and 1.8 ps of hold slack at BC (`ion_merge`).
 - The gate-level smoke test runs on the block's synthesized netlist with no
   delays, not on a routed netlist. The equivalence proofs let unknown values of
   the reference match anything (`golden_x: dont_care`), because the reference
