@@ -187,7 +187,11 @@ alone, from one config and one SDC. The SDC holds back 50 ps of setup and
 10 ps of hold as clock uncertainty, for clock jitter and on-chip variation,
 which the flow does not model. The whole block's routed netlist is proved
 equal to the netlist that was laid out, and that netlist, whose units
-synthesis keeps apart, is proved equal to the RTL unit by unit. The
+synthesis keeps apart, is proved equal to the RTL unit by unit. `ion_merge`
+enters the block's netlist from its own synthesis run, because its proof
+inside the block's own synthesis ended undecided three times (after 1,991 s,
+3,052 s and 3,098 s), so that unit is built to the SDC's port budgets and is
+not optimized across its boundary. The
 layouts use copies of the register-file abstracts whose M4 rails and
 obstruction are moved back from the pin column (`syn/regfile_lef.py`), because
 the platform's abstracts leave no room for the router to reach the pins. The
