@@ -7,6 +7,10 @@ import os
 import re
 import sys
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "py"))
+import flist  # noqa: E402
+
 
 def fail(message):
     print(f"coverage: {message}")
@@ -44,23 +48,11 @@ def read_points(path):
 
 def read_file_list(path, rtl):
     """RTL sources named by a file list, following nested lists."""
-    if not os.path.isfile(path):
-        fail(f"file list {path} is missing")
-    sources = []
-    with open(path, encoding="utf-8") as handle:
-        for number, line in enumerate(handle, start=1):
-            text = line.split("//")[0].strip()
-            if not text or text.startswith("+"):
-                continue
-            if text.startswith("-f "):
-                sources.extend(read_file_list(text[3:].strip(), rtl))
-            elif text.startswith("-"):
-                fail(f"{path}:{number}: option not understood: {text!r}")
-            elif os.path.normpath(text).startswith(rtl):
-                if not os.path.isfile(text):
-                    fail(f"{path}:{number}: {text} is missing")
-                sources.append(os.path.normpath(text))
-    return sources
+    try:
+        sources = flist.read(path)
+    except flist.FileListError as error:
+        fail(str(error))
+    return [source for source in sources if source.startswith(rtl)]
 
 
 def line_span(text):

@@ -10,6 +10,10 @@ import subprocess
 import sys
 import tempfile
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), os.pardir, "py"))
+import flist  # noqa: E402
+
 # RTL files by unit: the unit's own test, and whether the file is control logic
 UNIT_FILES = [
     ("rtl/ion_ctrl.sv", "ctrl", "test-ctrl", True),
@@ -52,7 +56,7 @@ QUANT_TESTS = {
 }
 QUANT_FILE_LIST = "rtl/ion_q.f"
 QUANT_TOP = "ion_top_q"
-QUANT_WORD = re.compile(r"\b(q8|Quant|quant|tbl_q8|\w*_q8|q8_\w*)\b")
+QUANT_WORD = re.compile(r"\b(q8|Quant|quant|\w*_q8|q8_\w*)\b")
 
 # The macro tiling of the RAM wrapper is run only by its macro test
 RAM_MACRO_TEST = "test-ram-macros"
@@ -538,17 +542,10 @@ def shuffled(candidates, seed, work):
     return order
 
 
-def file_list(root, path):
-    """The sources that a .f file lists, comments dropped."""
-    with open(os.path.join(root, path), encoding="utf-8") as handle:
-        return [line.split("//", 1)[0].strip() for line in handle
-                if line.split("//", 1)[0].strip()]
-
-
 def builds(root, path, number, new_text, work, quant=False):
     """Check with the lint front end that the design builds with one mutant."""
     if quant:
-        sources = file_list(root, QUANT_FILE_LIST)
+        sources = flist.read(QUANT_FILE_LIST, root)
         top = QUANT_TOP
     else:
         sources = PACKAGES + [f for f, _, _, _ in UNIT_FILES if f not in QUANT_ONLY_FILES]
