@@ -42,4 +42,6 @@ prep -top ion_rob_fv
 ../../rtl/lib/ion_fifo.sv
 ../../rtl/lib/ion_ram_1r1w.sv
 ../../rtl/ion_rob.sv
+ion_rob_fv_sizes.svh
+ion_rob_fv_env.svh
 ion_rob_fv.sv

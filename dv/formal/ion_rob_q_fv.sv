@@ -16,21 +16,9 @@ module ion_rob_q_fv
 );
 
   // Reduced build Q sizes
-  function automatic ion_cfg_t reduced();
-    ion_cfg_t cfg;
-    cfg               = IonCfgQ;
-    cfg.num_tags      = 4;
-    cfg.num_row_ids   = 2;
-    cfg.buf_beats     = 16;
-    cfg.release_depth = 4;
-    return cfg;
-  endfunction
+  localparam ion_cfg_t BuildCfg = IonCfgQ;
 
-  localparam ion_cfg_t Cfg = reduced();
-  localparam int unsigned Tags = Cfg.num_tags;
-  localparam int unsigned Ids = Cfg.num_row_ids;
-  localparam int unsigned Beats = Cfg.buf_beats;
-  localparam int unsigned ReadsPerId = Tags / Ids;
+  `include "ion_rob_fv_sizes.svh"
 
   // Q8 rows of 4 to 7 groups (D of 64 to 112), read as 3 or 4 beats
   localparam int unsigned GroupsMin = 4;
@@ -39,12 +27,7 @@ module ion_rob_q_fv
   // A complete head request waits less than this while the consumer is ready
   localparam int unsigned ReleaseBound = 4;
 
-  typedef logic [$clog2(Tags)-1:0] tag_t;
-  typedef logic [$clog2(Beats)-1:0] slot_t;
-  typedef logic [RowBeatWidth-1:0] beat_t;
   typedef logic [BeatCountWidth-1:0] count_t;
-  typedef logic [7:0] units_t;
-  typedef logic [3:0] address_t;
 
   typedef struct packed {
     address_t address;
@@ -53,56 +36,7 @@ module ion_rob_q_fv
     logic     second;
   } read_t;
 
-  logic                       req_ready_o;
-  logic                       row_ar_valid_o;
-  ion_rd_req_t                row_ar_o;
-  logic                       row_r_valid_i;
-  ion_rd_rsp_t                row_r_i;
-  logic                       rel_valid_o;
-  ion_rel_t                   rel_o;
-  logic                       drop_valid_o;
-  logic        [JobWidth-1:0] drop_slot_o;
-
-  ion_rob #(
-      .Cfg(Cfg)
-  ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .req_valid_i   (req_valid_i),
-      .req_ready_o   (req_ready_o),
-      .req_i         (req_i),
-      .row_ar_valid_o(row_ar_valid_o),
-      .row_ar_ready_i(row_ar_ready_i),
-      .row_ar_o      (row_ar_o),
-      .row_r_valid_i (row_r_valid_i),
-      .row_r_i       (row_r_i),
-      .rel_valid_o   (rel_valid_o),
-      .rel_ready_i   (rel_ready_i),
-      .rel_o         (rel_o),
-      .drop_valid_o  (drop_valid_o),
-      .drop_slot_o   (drop_slot_o)
-  );
-
-  // Start from reset
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-    assume (rst_n != first_q);
-  end
-
-  // Handshakes
-  logic   take;
-  logic   take_read;
-  logic   ar_fire;
-  logic   rel_fire;
-  units_t take_units;
-
-  assign take       = req_valid_i && req_ready_o;
-  assign take_read  = take && (req_i.tok.kind == TokRow);
-  assign ar_fire    = row_ar_valid_o && row_ar_ready_i;
-  assign rel_fire   = rel_valid_o && rel_ready_i;
-  assign take_units = take_read ? units_t'(req_i.beats) : units_t'(take);
+  `include "ion_rob_fv_env.svh"
 
   // Row shape of a request
   logic   req_q8;
@@ -134,23 +68,9 @@ module ion_rob_q_fv
     end
   end
 
-  // Requests are legal and hold until taken
-  logic         wait_q;
-  ion_row_req_t wait_req_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q     <= 1'b0;
-      wait_req_q <= '0;
-    end else begin
-      wait_q     <= req_valid_i && !req_ready_o;
-      wait_req_q <= req_i;
-    end
-  end
-
+  // Requests are legal rows
   always @(posedge clk) begin
     if (rst_n) begin
-      assume (req_i.tok.kind != ion_tok_kind_e'(2'd3));
       if (req_i.tok.kind != TokRow) begin
         assume (!req_i.tok.q8);
       end
@@ -165,37 +85,7 @@ module ion_rob_q_fv
       if (pair_open_q) begin
         assume (req_i.tok == pair_tok_q && req_i.beats == pair_rest_q);
       end
-      if (wait_q) begin
-        assume (req_valid_i && req_i == wait_req_q);
-      end
     end
-  end
-
-  // Memory: reads queue per ID, return in order within an ID and in any order across IDs
-  read_t           mem_q      [Ids] [ReadsPerId];
-  logic  [    1:0] mem_count_q[Ids];
-  beat_t           mem_beat_q [Ids];
-  read_t           ar_read;
-  read_t           r_read;
-  logic            ar_id;
-  logic  [Ids-1:0] mem_push;
-  logic  [Ids-1:0] mem_pop;
-
-  assign ar_id = row_ar_o.id[0];
-
-  for (genvar id = 0; id < Ids; id++) begin : gen_memory
-    assign mem_push[id] = ar_fire && (ar_id == 1'(id));
-    assign mem_pop[id]  = row_r_valid_i && (r_pick == 1'(id)) && row_r_i.last;
-  end
-  assign r_read = mem_q[r_pick][0];
-  assign row_r_valid_i = r_offer && (mem_count_q[r_pick] != '0);
-
-  always_comb begin
-    row_r_i      = '0;
-    row_r_i.id   = IdWidth'(r_pick);
-    row_r_i.data = DataWidth'({r_read.address, mem_beat_q[r_pick]});
-    row_r_i.resp = r_resp;
-    row_r_i.last = (mem_beat_q[r_pick] == r_read.last);
   end
 
   // Tracked request: a token, a bf16 read or a whole Q8 row, chosen at its first part
@@ -255,40 +145,6 @@ module ion_rob_q_fv
   assign trk_read_beat = trk_part ? trk_beat_index - trk_split_q : trk_beat_index;
   assign trk_index = trk_q8_q ? rel_o.beat : rel_o.beat - trk_tok_q.beat_base;
   assign trk_all = (2 * MaxRowBeats)'((1 << (32'(trk_last_unit_q) + 1)) - 1);
-
-  // Outstanding units and reads waiting for AR
-  units_t       units_q;
-  logic   [2:0] reads_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      units_q <= '0;
-      reads_q <= '0;
-      for (int id = 0; id < Ids; id++) begin
-        mem_count_q[id] <= '0;
-        mem_beat_q[id]  <= '0;
-        for (int entry = 0; entry < ReadsPerId; entry++) begin
-          mem_q[id][entry] <= '0;
-        end
-      end
-    end else begin
-      units_q <= units_q + take_units - units_t'(rel_fire);
-      reads_q <= reads_q + 3'(take_read) - 3'(ar_fire);
-
-      for (int id = 0; id < Ids; id++) begin
-        if (row_r_valid_i && (r_pick == 1'(id))) begin
-          mem_beat_q[id] <= row_r_i.last ? '0 : mem_beat_q[id] + beat_t'(1);
-        end
-        if (mem_pop[id]) begin
-          mem_q[id][0] <= mem_q[id][1];
-        end
-        if (mem_push[id]) begin
-          mem_q[id][mem_pop[id]?2'(mem_count_q[id])-2'd1 : 2'(mem_count_q[id])] <= ar_read;
-        end
-        mem_count_q[id] <= mem_count_q[id] + 2'(mem_push[id]) - 2'(mem_pop[id]);
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,6 +235,8 @@ module ion_rob_q_fv
   assign rel_row_last  = beat_t'(rel_o.tok.row_beats >> 1);
   assign rel_q8        = (rel_o.tok.kind == TokRow) && rel_o.tok.q8;
 
+  // The RTL's checker block is left out of synthesis and uses SVA that the proof front end
+  // refuses, so its arrival function and shadow state are restated here.
   function automatic logic row_arrived(input logic [Beats-1:0] written, input slot_t first,
                                        input beat_t last);
     for (int unsigned beat = 0; beat < MaxRowBeats; beat++) begin
