@@ -19,6 +19,7 @@ module tb_rob;
   logic        clk = 1'b0;
   int unsigned passed;
   int unsigned failed;
+  int unsigned case_errors;
   tb_rob_env   env;
 
   always #5 clk = ~clk;
@@ -89,6 +90,7 @@ module tb_rob;
   end
 
   task automatic start_case(input string name);
+    case_errors = env.errors;
     $display("[tb_rob] case %s", name);
     env.profile = new();
     env.profile.name = name;
@@ -98,6 +100,21 @@ module tb_rob;
     env.rel_grants = 0;
     env.hold_memory = 1'b0;
     env.clear_stats();
+  endtask
+
+  // Memory latency of the case, in cycles
+  task automatic set_latency(input int unsigned low, input int unsigned high);
+    env.profile.latency_min = low;
+    env.profile.latency_max = high;
+  endtask
+
+  // Jobs of bags_min to bags_max bags, each of rows_min to rows_max rows
+  task automatic set_bags(input int unsigned bags_min, input int unsigned bags_max,
+                          input int unsigned rows_min, input int unsigned rows_max);
+    env.profile.bags_min = bags_min;
+    env.profile.bags_max = bags_max;
+    env.profile.rows_min = rows_min;
+    env.profile.rows_max = rows_max;
   endtask
 
   task automatic wait_idle();
@@ -119,7 +136,7 @@ module tb_rob;
     repeat (4) @(negedge clk);
   endtask
 
-  task automatic end_case(input int unsigned errors_before);
+  task automatic end_case();
     $display(
         "[tb_rob] %s: %0d reads, %0d beats and %0d tokens released, %0d error beats, peak %0d reads and %0d beats outstanding",
         env.profile.name, env.ar_count, env.beats_released, env.tokens_released, env.error_beats,
@@ -130,12 +147,12 @@ module tb_rob;
           env.profile.name, env.q8_rows, env.q8_split_rows, env.q8_tail_rows, env.q8_err_first,
           env.q8_err_second, env.q8_err_both);
     end
-    if (env.errors == errors_before) begin
+    if (env.errors == case_errors) begin
       passed++;
       $display("[tb_rob] %s: passed", env.profile.name);
     end else begin
       failed++;
-      $display("[tb_rob] %s: FAILED (%0d errors)", env.profile.name, env.errors - errors_before);
+      $display("[tb_rob] %s: FAILED (%0d errors)", env.profile.name, env.errors - case_errors);
     end
   endtask
 
@@ -148,6 +165,45 @@ module tb_rob;
     // Release between the edges so that the next edge is the first one out of reset
     @(posedge clk);
     #2 u_if.rst_n = 1'b1;
+  endtask
+
+  // Let the returned data go with release always ready, and count the cycles without a release
+  task automatic expect_release_without_gaps(input string unit_name);
+    int unsigned cycles;
+    int unsigned gaps;
+    while (env.stimulus.jobs_made < env.profile.jobs || env.stimulus.pending.size() != 0
+           || u_if.req_valid || !env.all_returned()) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    env.force_rel_ready = 1'b1;
+    cycles = 0;
+    gaps = 0;
+    while (env.expected.size() != 0 && cycles < 2000) begin
+      if (!u_if.rel_valid) begin
+        gaps++;
+        $display("[tb_rob] no release in cycle %0d, %0d entries left", env.cycle,
+                 env.expected.size());
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    $display("[tb_rob] %0d %s released in %0d cycles with %0d gaps", env.rel_count, unit_name,
+             cycles, gaps);
+    if (gaps != 0) begin
+      env.report($sformatf("%0d cycles without a release while returned data waited", gaps));
+    end
+    wait_idle();
+  endtask
+
+  // Restart the stimulus and expect a request in the first cycle out of reset
+  task automatic expect_first_request();
+    env.stimulus.jobs_made = 0;
+    @(posedge clk);
+    if (!u_if.req_valid) begin
+      env.report("no request in the first cycle after reset");
+    end
+    wait_idle();
   endtask
 
   function automatic void expect_ratio(input string what, input int unsigned count,
@@ -165,23 +221,17 @@ module tb_rob;
   // Round 0 uses unsplit rows, round 1 split rows, and round 2 also lets part of
   // the rest of the row go before the reset.
   task automatic run_q8_reset_after_lead();
-    int unsigned errors_before;
     int unsigned cycles;
     int unsigned grants;
     tb_rob_entry row;
 
     for (int unsigned round = 0; round < 3; round++) begin
-      errors_before = env.errors;
       start_case($sformatf("Q8 reset after a row's last beat, round %0d", round));
       env.profile.q8_percent = 100;
-      env.profile.rel_rate = 0;
-      env.profile.latency_min = 1;
-      env.profile.latency_max = 30;
+      env.profile.rel_rate   = 0;
+      set_latency(1, 30);
       env.profile.split_percent = (round == 0) ? 0 : (round == 1) ? 100 : 50;
-      env.profile.bags_min = 1;
-      env.profile.bags_max = 1;
-      env.profile.rows_min = 3;
-      env.profile.rows_max = 6;
+      set_bags(1, 1, 3, 6);
       env.profile.jobs = 1;
 
       // Wait for the first row to be offered
@@ -195,7 +245,7 @@ module tb_rob;
         env.report("no Q8 row offered before the reset");
         apply_reset();
         wait_idle();
-        end_case(errors_before);
+        end_case();
         continue;
       end
       row = env.expected[0];
@@ -227,8 +277,7 @@ module tb_rob;
 
       // Fresh Q8 rows, the first of them offered first
       env.profile.rel_rate = 60;
-      env.profile.latency_min = 1;
-      env.profile.latency_max = 60;
+      set_latency(1, 60);
       env.profile.split_percent = 30;
       env.profile.bags_max = 2;
       env.profile.rows_min = 1;
@@ -247,33 +296,26 @@ module tb_rob;
       if (env.q8_rows == 0) begin
         env.report("no Q8 row released after the reset");
       end
-      end_case(errors_before);
+      end_case();
     end
   endtask
 
   // Release of Q8 rows, build Q only
   task automatic run_q8_cases();
-    int unsigned errors_before;
     int unsigned cycles;
-    int unsigned gaps;
     string       missing;
 
     // Every dimension, with every split point of its row
-    errors_before = env.errors;
     start_case("Q8 dimension and split sweep");
-    env.profile.q8_percent = 100;
-    env.profile.dim_sweep = 1'b1;
+    env.profile.q8_percent  = 100;
+    env.profile.dim_sweep   = 1'b1;
     env.profile.split_sweep = 1'b1;
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 200;
+    set_latency(1, 200);
     env.profile.ar_rate = 80;
     env.profile.r_rate = 80;
     env.profile.rel_rate = 80;
     env.profile.err_percent = 2;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 2;
-    env.profile.rows_min = Q8MaxBeats;
-    env.profile.rows_max = Q8MaxBeats + 4;
+    set_bags(1, 2, Q8MaxBeats, Q8MaxBeats + 4);
     env.profile.jobs = 2 * Q8Dims;
     wait_idle();
     for (int unsigned dim = 0; dim < Q8Dims; dim++) begin
@@ -284,14 +326,12 @@ module tb_rob;
     if (missing != "") begin
       env.report($sformatf("no Q8 row released at dimension/split point%s", missing));
     end
-    end_case(errors_before);
+    end_case();
 
     // bf16 and Q8 jobs mixed, random order, latency and backpressure
-    errors_before = env.errors;
     start_case("Q8 and bf16 mixed");
     env.profile.q8_percent = 50;
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 300;
+    set_latency(1, 300);
     env.profile.ar_rate = 80;
     env.profile.r_rate = 70;
     env.profile.rel_rate = 70;
@@ -303,10 +343,9 @@ module tb_rob;
     if (env.q8_rows == 0 || env.q8_split_rows == 0 || env.beats_released <= env.q8_rows * 3) begin
       env.report("the mixed case released no Q8 rows, no split rows or no bf16 rows");
     end
-    end_case(errors_before);
+    end_case();
 
     // Errors on either part of split rows
-    errors_before = env.errors;
     start_case("Q8 split rows with errors");
     env.profile.q8_percent = 100;
     env.profile.latency_max = 150;
@@ -325,15 +364,13 @@ module tb_rob;
                  env.q8_tail_rows
                  ));
     end
-    end_case(errors_before);
+    end_case();
 
     // Second parts that reach the unit long after their first parts returned
-    errors_before = env.errors;
     start_case("Q8 split rows with request gaps");
     env.profile.q8_percent = 100;
-    env.profile.req_rate = 15;
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 8;
+    env.profile.req_rate   = 15;
+    set_latency(1, 8);
     env.profile.split_percent = 70;
     env.profile.rows_max = 12;
     env.profile.jobs = 40;
@@ -341,21 +378,16 @@ module tb_rob;
     if (env.ar_count <= MaxReads) begin
       env.report($sformatf("%0d reads, too few to reuse every tag", env.ar_count));
     end
-    end_case(errors_before);
+    end_case();
 
     // Every buffer beat reserved by Q8 rows whose last beats are held back
-    errors_before = env.errors;
     start_case("Q8 buffer full waiting for last beats");
     env.profile.q8_percent = 100;
-    env.profile.latency_min = 20;
-    env.profile.latency_max = 60;
+    set_latency(20, 60);
     env.profile.last_delay_min = 1500;
     env.profile.last_delay_max = 2500;
-    env.profile.split_percent = 40;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 2;
-    env.profile.rows_min = 30;
-    env.profile.rows_max = 60;
+    env.profile.split_percent  = 40;
+    set_bags(1, 2, 30, 60);
     env.profile.jobs = 8;
     wait_idle();
     $display(
@@ -369,10 +401,9 @@ module tb_rob;
                  MaxBeats - Q8MaxBeats
                  ));
     end
-    end_case(errors_before);
+    end_case();
 
     // Heavy backpressure on release
-    errors_before = env.errors;
     start_case("Q8 release backpressure");
     env.profile.q8_percent = 70;
     env.profile.latency_max = 20;
@@ -380,10 +411,9 @@ module tb_rob;
     env.profile.split_percent = 40;
     env.profile.jobs = 20;
     wait_idle();
-    end_case(errors_before);
+    end_case();
 
     // Returned Q8 rows leave one beat per cycle
-    errors_before = env.errors;
     start_case("Q8 release without bubbles");
     env.profile.q8_percent = 70;
     env.profile.latency_max = 20;
@@ -393,42 +423,15 @@ module tb_rob;
     env.profile.bags_max = 3;
     env.profile.rows_max = 5;
     env.profile.jobs = 6;
-    while (env.stimulus.jobs_made < env.profile.jobs || env.stimulus.pending.size() != 0
-           || u_if.req_valid || !env.all_returned()) begin
-      @(negedge clk);
-    end
-    repeat (4) @(negedge clk);
-    env.force_rel_ready = 1'b1;
-    cycles = 0;
-    gaps = 0;
-    while (env.expected.size() != 0 && cycles < 2000) begin
-      if (!u_if.rel_valid) begin
-        gaps++;
-        $display("[tb_rob] no release in cycle %0d, %0d entries left", env.cycle,
-                 env.expected.size());
-      end
-      @(negedge clk);
-      cycles++;
-    end
-    $display("[tb_rob] %0d units released in %0d cycles with %0d gaps", env.rel_count, cycles,
-             gaps);
-    if (gaps != 0) begin
-      env.report($sformatf("%0d cycles without a release while returned data waited", gaps));
-    end
-    wait_idle();
-    end_case(errors_before);
+    expect_release_without_gaps("units");
+    end_case();
 
     // Reset with the buffer full of Q8 reads, then a request in the first cycle
-    errors_before = env.errors;
     start_case("Q8 reset with reads outstanding");
     env.profile.q8_percent = 100;
-    env.profile.latency_min = 5000;
-    env.profile.latency_max = 5000;
+    set_latency(5000, 5000);
     env.profile.split_percent = 50;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 1;
-    env.profile.rows_min = 200;
-    env.profile.rows_max = 200;
+    set_bags(1, 1, 200, 200);
     env.profile.jobs = 1;
     cycles = 0;
     while (env.reads_outstanding < MaxReads && env.beats_outstanding <= MaxBeats - Q8MaxBeats
@@ -446,21 +449,12 @@ module tb_rob;
                  ));
     end
     apply_reset();
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 100;
+    set_latency(1, 100);
     env.profile.q8_percent = 60;
-    env.profile.rows_min = 0;
-    env.profile.rows_max = 10;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 3;
+    set_bags(1, 3, 0, 10);
     env.profile.jobs = 10;
-    env.stimulus.jobs_made = 0;
-    @(posedge clk);
-    if (!u_if.req_valid) begin
-      env.report("no request in the first cycle after reset");
-    end
-    wait_idle();
-    end_case(errors_before);
+    expect_first_request();
+    end_case();
 
     run_q8_reset_after_lead();
 
@@ -470,9 +464,7 @@ module tb_rob;
   endtask
 
   initial begin
-    int unsigned errors_before;
     int unsigned cycles;
-    int unsigned gaps;
 
     passed = 0;
     failed = 0;
@@ -489,10 +481,8 @@ module tb_rob;
     u_if.rst_n = 1'b1;
 
     // Random order, latency and backpressure
-    errors_before = env.errors;
     start_case("random traffic");
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 300;
+    set_latency(1, 300);
     env.profile.ar_rate = 80;
     env.profile.r_rate = 80;
     env.profile.rel_rate = 70;
@@ -501,10 +491,9 @@ module tb_rob;
     env.profile.rows_max = 12;
     env.profile.jobs = 60;
     wait_idle();
-    end_case(errors_before);
+    end_case();
 
     // Tokens between reads, empty bags and empty jobs
-    errors_before = env.errors;
     start_case("tokens");
     env.profile.latency_max = 60;
     env.profile.rel_rate = 80;
@@ -512,46 +501,35 @@ module tb_rob;
     env.profile.rows_max = 2;
     env.profile.jobs = 150;
     wait_idle();
-    end_case(errors_before);
+    end_case();
 
     // Error responses
-    errors_before = env.errors;
     start_case("errors");
     env.profile.latency_max = 100;
     env.profile.err_percent = 25;
     env.profile.jobs = 30;
     wait_idle();
-    end_case(errors_before);
+    end_case();
 
     // Every beat of the buffer reserved by 16-beat reads
-    errors_before = env.errors;
     start_case("full buffer");
-    env.profile.latency_min = 300;
-    env.profile.latency_max = 400;
+    set_latency(300, 400);
     env.profile.beats_min = 16;
     env.profile.split_percent = 0;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 2;
-    env.profile.rows_min = 20;
-    env.profile.rows_max = 30;
+    set_bags(1, 2, 20, 30);
     env.profile.jobs = 8;
     wait_idle();
     if (env.max_beats != MaxBeats) begin
       env.report($sformatf("peak of %0d beats outstanding, expected %0d", env.max_beats, MaxBeats));
     end
-    end_case(errors_before);
+    end_case();
 
     // Every tag in use, several times round
-    errors_before = env.errors;
     start_case("tag wrap");
-    env.profile.latency_min = 300;
-    env.profile.latency_max = 400;
+    set_latency(300, 400);
     env.profile.beats_max = 4;
     env.profile.split_percent = 0;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 2;
-    env.profile.rows_min = 30;
-    env.profile.rows_max = 40;
+    set_bags(1, 2, 30, 40);
     env.profile.jobs = 12;
     env.profile.rel_rate = 90;
     wait_idle();
@@ -564,19 +542,17 @@ module tb_rob;
                  2 * MaxReads
                  ));
     end
-    end_case(errors_before);
+    end_case();
 
     // Heavy backpressure on release
-    errors_before = env.errors;
     start_case("release backpressure");
     env.profile.latency_max = 20;
     env.profile.rel_rate = 10;
     env.profile.jobs = 20;
     wait_idle();
-    end_case(errors_before);
+    end_case();
 
     // Returned data and tokens leave one per cycle
-    errors_before = env.errors;
     start_case("release without bubbles");
     env.profile.latency_max = 20;
     env.profile.rel_rate = 0;
@@ -585,76 +561,39 @@ module tb_rob;
     env.profile.bags_max = 3;
     env.profile.rows_max = 4;
     env.profile.jobs = 5;
-    while (env.stimulus.jobs_made < env.profile.jobs || env.stimulus.pending.size() != 0
-           || u_if.req_valid || !env.all_returned()) begin
-      @(negedge clk);
-    end
-    repeat (4) @(negedge clk);
-    env.force_rel_ready = 1'b1;
-    cycles = 0;
-    gaps = 0;
-    while (env.expected.size() != 0 && cycles < 2000) begin
-      if (!u_if.rel_valid) begin
-        gaps++;
-        $display("[tb_rob] no release in cycle %0d, %0d entries left", env.cycle,
-                 env.expected.size());
-      end
-      @(negedge clk);
-      cycles++;
-    end
-    $display("[tb_rob] %0d entries released in %0d cycles with %0d gaps", env.rel_count, cycles,
-             gaps);
-    if (gaps != 0) begin
-      env.report($sformatf("%0d cycles without a release while returned data waited", gaps));
-    end
-    wait_idle();
-    end_case(errors_before);
+    expect_release_without_gaps("entries");
+    end_case();
 
     // One read issued and one beat returned per cycle
-    errors_before = env.errors;
     start_case("single-beat rate");
-    env.profile.latency_min = 8;
-    env.profile.latency_max = 8;
+    set_latency(8, 8);
     env.profile.beats_min = 1;
     env.profile.beats_max = 1;
     env.profile.split_percent = 0;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 1;
-    env.profile.rows_min = 300;
-    env.profile.rows_max = 400;
+    set_bags(1, 1, 300, 400);
     env.profile.jobs = 3;
     wait_idle();
     expect_ratio("reads issued", env.ar_count, env.first_ar, env.last_ar, 95);
     expect_ratio("beats returned", env.r_beats, env.first_r, env.last_r, 95);
-    end_case(errors_before);
+    end_case();
 
-    errors_before = env.errors;
     start_case("row rate");
-    env.profile.latency_min = 150;
-    env.profile.latency_max = 300;
+    set_latency(150, 300);
     env.profile.beats_max = 4;
     env.profile.split_percent = 0;
-    env.profile.bags_min = 2;
-    env.profile.bags_max = 4;
-    env.profile.rows_min = 60;
-    env.profile.rows_max = 100;
+    set_bags(2, 4, 60, 100);
     env.profile.jobs = 6;
     wait_idle();
     expect_ratio("beats returned", env.r_beats, env.first_r, env.last_r, 90);
     expect_ratio("entries released", env.rel_count, env.first_rel, env.last_rel, 90);
-    end_case(errors_before);
+    end_case();
 
     // Reset with every tag outstanding, then a request in the first cycle
-    errors_before = env.errors;
     start_case("reset with 128 reads outstanding");
-    env.profile.latency_min = 5000;
-    env.profile.latency_max = 5000;
+    set_latency(5000, 5000);
     env.profile.beats_max = 4;
     env.profile.split_percent = 0;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 1;
-    env.profile.rows_min = 200;
-    env.profile.rows_max = 200;
+    set_bags(1, 1, 200, 200);
     env.profile.jobs = 1;
     cycles = 0;
     while (env.reads_outstanding < MaxReads && cycles < 5000) begin
@@ -666,34 +605,20 @@ module tb_rob;
       env.report($sformatf("only %0d reads outstanding before reset", env.reads_outstanding));
     end
     apply_reset();
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 100;
-    env.profile.rows_min = 0;
-    env.profile.rows_max = 10;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 3;
+    set_latency(1, 100);
+    set_bags(1, 3, 0, 10);
     env.profile.jobs = 10;
-    env.stimulus.jobs_made = 0;
-    @(posedge clk);
-    if (!u_if.req_valid) begin
-      env.report("no request in the first cycle after reset");
-    end
-    wait_idle();
-    end_case(errors_before);
+    expect_first_request();
+    end_case();
 
     // Counterexample MEMORY_RESET of the reorder buffer model: a one-beat
     // read is outstanding at reset, and memory is reset with the engine
-    errors_before = env.errors;
     start_case("one-beat read across reset");
-    env.profile.latency_min = 40;
-    env.profile.latency_max = 40;
+    set_latency(40, 40);
     env.profile.beats_min = 1;
     env.profile.beats_max = 1;
     env.profile.split_percent = 0;
-    env.profile.bags_min = 1;
-    env.profile.bags_max = 1;
-    env.profile.rows_min = 1;
-    env.profile.rows_max = 1;
+    set_bags(1, 1, 1, 1);
     env.profile.jobs = 1;
     cycles = 0;
     while (env.reads_issued == 0 && cycles < 100) begin
@@ -706,15 +631,9 @@ module tb_rob;
                  ));
     end
     apply_reset();
-    env.profile.latency_min = 1;
-    env.profile.latency_max = 4;
-    env.stimulus.jobs_made  = 0;
-    @(posedge clk);
-    if (!u_if.req_valid) begin
-      env.report("no request in the first cycle after reset");
-    end
-    wait_idle();
-    end_case(errors_before);
+    set_latency(1, 4);
+    expect_first_request();
+    end_case();
 
     if (Cfg.quant) begin
       run_q8_cases();
