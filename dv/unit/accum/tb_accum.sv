@@ -590,6 +590,12 @@ module tb_accum;
     expected.push_back(record);
   endtask
 
+  // End the current job and move to the next job number
+  task automatic close_job();
+    add_job_end(next_job);
+    next_job = (next_job + 1) % NumJobs;
+  endtask
+
   // Watch handshakes at the clock edge
   bit       grp_taken;
   bit       bag_taken;
@@ -870,24 +876,54 @@ module tb_accum;
     free_delay_max = free_delay;
   endtask
 
+  // Draw the pacing of a random job
+  task automatic random_pacing();
+    set_pacing($urandom_range(2) * 20, 40 + $urandom_range(60), $urandom_range(1) * 20,
+               ($urandom_range(1) != 0) ? 30 : 3);
+  endtask
+
   function automatic ion_mode_e random_mode();
     return ion_mode_e'($urandom_range(2));
   endfunction
 
+  // Draw the rows of a random bag: empty, short or up to 300 rows
+  function automatic int unsigned random_rows();
+    case ($urandom_range(
+        9
+    ))
+      0: return 0;
+      1, 2: return $urandom_range(20);
+      default: return $urandom_range(300);
+    endcase
+  endfunction
+
+  // Draw the flavor of a random bag: each special one in ten, else normal
+  function automatic flavor_e random_flavor(input flavor_e specials[4]);
+    int unsigned pick;
+    pick = $urandom_range(9);
+    return (pick < 4) ? specials[pick] : FlavorNormal;
+  endfunction
+
+  // Name prefix of the phases run on Q8 rows
+  function automatic string format_prefix(input format_e format);
+    return (format == FormatQ8) ? "Q8 " : "";
+  endfunction
+
   // Back-to-back short bags around the revisit distance
-  task automatic phase_back_to_back(input int unsigned dim);
-    int unsigned sizes[5] = '{1, 7, 8, 9, 17};
+  task automatic phase_back_to_back(input int unsigned dim, input format_e format = FormatBf16);
+    int unsigned sizes  [5] = '{1, 7, 8, 9, 17};
+    string       prefix;
+    prefix = format_prefix(format);
     set_pacing(0, 100, 0, 0);
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned index = 0; index < 5; index++) begin
-        add_bag($sformatf("back-to-back D=%0d rows=%0d", dim, sizes[index]), next_job,
+        add_bag($sformatf("%sback-to-back D=%0d rows=%0d", prefix, dim, sizes[index]), next_job,
                 round * 5 + index, ion_mode_e'((round + index) % 3), dim, sizes[index],
-                (round == 3) ? FlavorCancel : FlavorNormal, SkipNone, 1'b0);
+                (round == 3) ? FlavorCancel : FlavorNormal, SkipNone, 1'b0, format);
       end
     end
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
-    drain($sformatf("back-to-back D=%0d", dim));
+    close_job();
+    drain($sformatf("%sback-to-back D=%0d", prefix, dim));
   endtask
 
   // Rows of large opposite values, overflow and non-finite inputs
@@ -915,8 +951,7 @@ module tb_accum;
                   flavors[flavor], SkipNone, 1'b0);
         end
       end
-      add_job_end(next_job);
-      next_job = (next_job + 1) % NumJobs;
+      close_job();
     end
     drain("specials");
   endtask
@@ -927,7 +962,7 @@ module tb_accum;
     int unsigned waits_before;
     string       prefix;
     waits_before = hazard_waits;
-    prefix = (format == FormatQ8) ? "Q8 " : "";
+    prefix = format_prefix(format);
     set_pacing(0, 100, 0, 2);
     for (int unsigned mode = 0; mode < 3; mode++) begin
       add_bag($sformatf("%spartial 0 only mode %0d", prefix, mode), next_job, mode,
@@ -936,8 +971,7 @@ module tb_accum;
       add_bag($sformatf("%srandom skips mode %0d", prefix, mode), next_job, mode + 3,
               ion_mode_e'(mode), 64, $urandom_range(80, 17), flavor, SkipRandom, 1'b1, format);
     end
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
+    close_job();
     drain($sformatf("%sskipped rows", prefix));
     // Rows of partial 0 alone come closer than the pipeline, so reads must wait
     $display("[tb_accum] %sskipped rows: %0d cycles of hazard wait", prefix,
@@ -955,15 +989,12 @@ module tb_accum;
     set_pacing(0, 0, 0, 0);
     add_bag("queued bag 0", next_job, 0, ModeSum, 64, 12, FlavorNormal, SkipNone, 1'b0);
     add_bag("queued bag 1", next_job, 1, ModeWeighted, 128, 9, FlavorNormal, SkipNone, 1'b0);
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
+    close_job();
     for (int unsigned index = 0; index < 3; index++) begin
-      add_job_end(next_job);
-      next_job = (next_job + 1) % NumJobs;
+      close_job();
     end
     add_bag("queued bag 2", next_job, 0, ModeMax, 64, 20, FlavorCancel, SkipNone, 1'b0);
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
+    close_job();
     records_before = expected.size();
 
     // Hold bag_ready low well past the time the queue takes to fill
@@ -989,28 +1020,13 @@ module tb_accum;
     ion_mode_e   mode;
     flavor_e     flavor;
     for (int unsigned job = 0; job < jobs; job++) begin
-      set_pacing($urandom_range(2) * 20, 40 + $urandom_range(60), $urandom_range(1) * 20,
-                 ($urandom_range(1) != 0) ? 30 : 3);
+      random_pacing();
       bags = $urandom_range(5);
       dim  = dims[$urandom_range(2)];
       mode = random_mode();
       for (int unsigned bag_number = 0; bag_number < bags; bag_number++) begin
-        case ($urandom_range(
-            9
-        ))
-          0: rows = 0;
-          1, 2: rows = $urandom_range(20);
-          default: rows = $urandom_range(300);
-        endcase
-        case ($urandom_range(
-            9
-        ))
-          0: flavor = FlavorCancel;
-          1: flavor = FlavorWide;
-          2: flavor = FlavorZeros;
-          3: flavor = FlavorTiny;
-          default: flavor = FlavorNormal;
-        endcase
+        rows   = random_rows();
+        flavor = random_flavor('{FlavorCancel, FlavorWide, FlavorZeros, FlavorTiny});
         add_bag($sformatf(
                 "random job %0d bag %0d %s mode %0d D=%0d rows=%0d",
                 job,
@@ -1022,8 +1038,7 @@ module tb_accum;
                 ), next_job, bag_number, mode, dim, rows, flavor, ($urandom_range(11
                 ) == 0) ? SkipRandom : SkipNone, $urandom_range(7) == 0);
       end
-      add_job_end(next_job);
-      next_job = (next_job + 1) % NumJobs;
+      close_job();
       if (job % 8 == 7) begin
         drain($sformatf("random jobs to %0d", job + 1));
       end
@@ -1032,13 +1047,15 @@ module tb_accum;
   endtask
 
   // Bags of the largest size
-  task automatic phase_long(input int unsigned dim, input ion_mode_e mode, input flavor_e flavor);
+  task automatic phase_long(input int unsigned dim, input ion_mode_e mode, input flavor_e flavor,
+                            input format_e format = FormatBf16);
+    string prefix;
+    prefix = format_prefix(format);
     set_pacing(5, 100, 0, 3);
-    add_bag($sformatf("long %s mode %0d D=%0d", flavor.name(), mode, dim), next_job, 0, mode, dim,
-            MaxBagRows, flavor, SkipNone, 1'b0);
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
-    drain($sformatf("long mode %0d D=%0d", mode, dim));
+    add_bag($sformatf("%slong %s mode %0d D=%0d", prefix, flavor.name(), mode, dim), next_job, 0,
+            mode, dim, MaxBagRows, flavor, SkipNone, 1'b0, format);
+    close_job();
+    drain($sformatf("%slong mode %0d D=%0d", prefix, mode, dim));
   endtask
 
   // Reset in the middle of traffic, then check that the unit starts clean
@@ -1049,8 +1066,7 @@ module tb_accum;
       add_bag($sformatf("before reset D=%0d bag %0d", dim, index), next_job, index, random_mode(),
               dim, $urandom_range(40), FlavorNormal, SkipNone, 1'b0);
     end
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
+    close_job();
     repeat ($urandom_range(400, 30)) @(negedge clk);
 
     // Drop what the reset abandons
@@ -1071,28 +1087,11 @@ module tb_accum;
       add_bag($sformatf("after reset D=%0d bag %0d", dim, index), next_job, index, random_mode(),
               dim, 9 + index, FlavorNormal, SkipNone, 1'b0);
     end
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
+    close_job();
     drain($sformatf("reset D=%0d", dim));
   endtask
 
 `ifdef ION_BUILD_Q
-  // Back-to-back Q8 bags around the revisit distance
-  task automatic phase_q8_back_to_back(input int unsigned dim);
-    int unsigned sizes[5] = '{1, 7, 8, 9, 17};
-    set_pacing(0, 100, 0, 0);
-    for (int unsigned round = 0; round < 4; round++) begin
-      for (int unsigned index = 0; index < 5; index++) begin
-        add_bag($sformatf("Q8 back-to-back D=%0d rows=%0d", dim, sizes[index]), next_job,
-                round * 5 + index, ion_mode_e'((round + index) % 3), dim, sizes[index],
-                (round == 3) ? FlavorCancel : FlavorNormal, SkipNone, 1'b0, FormatQ8);
-      end
-    end
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
-    drain($sformatf("Q8 back-to-back D=%0d", dim));
-  endtask
-
   // Q8 rows of every flavor and mode
   task automatic phase_q8_specials();
     int unsigned dims [4] = '{64, 80, 176, 256};
@@ -1111,8 +1110,7 @@ module tb_accum;
                   flavor_e'(flavor), SkipNone, 1'b0, FormatQ8);
         end
       end
-      add_job_end(next_job);
-      next_job = (next_job + 1) % NumJobs;
+      close_job();
     end
     drain("Q8 specials");
   endtask
@@ -1139,8 +1137,7 @@ module tb_accum;
         add_bag($sformatf("mixed %s D=%0d rows=%0d", flavors[index].name(), dim, rows), next_job,
                 round * 7 + index, ModeSum, dim, rows, flavors[index], SkipNone, 1'b0, FormatMixed);
       end
-      add_job_end(next_job);
-      next_job = (next_job + 1) % NumJobs;
+      close_job();
     end
     drain("mixed rows");
   endtask
@@ -1154,29 +1151,14 @@ module tb_accum;
     format_e     format;
     flavor_e     flavor;
     for (int unsigned job = 0; job < jobs; job++) begin
-      set_pacing($urandom_range(2) * 20, 40 + $urandom_range(60), $urandom_range(1) * 20,
-                 ($urandom_range(1) != 0) ? 30 : 3);
+      random_pacing();
       bags   = $urandom_range(5);
       dim    = 64 + 16 * $urandom_range(12);
       mode   = random_mode();
       format = ($urandom_range(3) == 0) ? FormatBf16 : FormatQ8;
       for (int unsigned bag_number = 0; bag_number < bags; bag_number++) begin
-        case ($urandom_range(
-            9
-        ))
-          0: rows = 0;
-          1, 2: rows = $urandom_range(20);
-          default: rows = $urandom_range(300);
-        endcase
-        case ($urandom_range(
-            9
-        ))
-          0: flavor = FlavorCancel;
-          1: flavor = FlavorWide;
-          2: flavor = FlavorLowRange;
-          3: flavor = FlavorSignedZero;
-          default: flavor = FlavorNormal;
-        endcase
+        rows   = random_rows();
+        flavor = random_flavor('{FlavorCancel, FlavorWide, FlavorLowRange, FlavorSignedZero});
         add_bag($sformatf(
                 "random %s job %0d bag %0d %s mode %0d D=%0d rows=%0d",
                 (format == FormatQ8) ? "Q8" : "bf16",
@@ -1189,24 +1171,12 @@ module tb_accum;
                 ), next_job, bag_number, mode, dim, rows, flavor, ($urandom_range(11
                 ) == 0) ? SkipRandom : SkipNone, $urandom_range(7) == 0, format);
       end
-      add_job_end(next_job);
-      next_job = (next_job + 1) % NumJobs;
+      close_job();
       if (job % 8 == 7) begin
         drain($sformatf("random Q8 jobs to %0d", job + 1));
       end
     end
     drain("random Q8 jobs");
-  endtask
-
-  // Largest Q8 bag
-  task automatic phase_q8_long(input int unsigned dim, input ion_mode_e mode,
-                               input flavor_e flavor);
-    set_pacing(5, 100, 0, 3);
-    add_bag($sformatf("Q8 long %s mode %0d D=%0d", flavor.name(), mode, dim), next_job, 0, mode,
-            dim, MaxBagRows, flavor, SkipNone, 1'b0, FormatQ8);
-    add_job_end(next_job);
-    next_job = (next_job + 1) % NumJobs;
-    drain($sformatf("Q8 long mode %0d D=%0d", mode, dim));
   endtask
 `endif
 
@@ -1257,14 +1227,14 @@ module tb_accum;
       phase_long(64, ModeMax, FlavorWide);
     end
 `ifdef ION_BUILD_Q
-    phase_q8_back_to_back(80);
-    phase_q8_back_to_back(256);
+    phase_back_to_back(80, FormatQ8);
+    phase_back_to_back(256, FormatQ8);
     phase_q8_specials();
     phase_skipped_rows(FormatQ8, FlavorLowRange);
     phase_mixed_rows();
     phase_q8_random(random_jobs);
     if (long_bags > 0) begin
-      phase_q8_long(80, ModeWeighted, FlavorCancel);
+      phase_long(80, ModeWeighted, FlavorCancel, FormatQ8);
     end
 `endif
 
