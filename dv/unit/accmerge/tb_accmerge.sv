@@ -646,6 +646,43 @@ module tb_accmerge;
     end
   endtask
 
+  // Queue a job of equal bags
+  task automatic post_equal_bags(
+      input string name, input ion_mode_e mode, input ion_fmt_e fmt, input int unsigned dim,
+      input int unsigned bags, input int unsigned rows, input flavor_e flavor, input bit q8 = 1'b0);
+    job_spec job;
+    job = new_job(name, mode, fmt, dim, q8);
+    for (int unsigned index = 0; index < bags; index++) begin
+      job.bags.push_back(make_bag(job, BagNormal, rows, flavor));
+    end
+    post_job(job);
+  endtask
+
+  // A job of random mode, output format and dimension
+  function automatic job_spec random_job(input string name);
+    return new_job(
+        name,
+        ion_mode_e'($urandom_range(
+            2
+        )),
+        ion_fmt_e'($urandom_range(
+            1
+        )),
+        64 + 16 * $urandom_range(
+            12)
+    );
+  endfunction
+
+  // Draw the rows of a random bag: empty, short, medium or up to big_rows
+  function automatic int unsigned random_rows(input int unsigned big_rows);
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 10) return 0;
+    else if (pick < 60) return $urandom_range(1, 12);
+    else if (pick < 97) return $urandom_range(13, 64);
+    else return $urandom_range(65, big_rows);
+  endfunction
+
   // Release driver
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -959,14 +996,14 @@ module tb_accmerge;
   endtask
 
   // Back-to-back bags around the partial count
-  task automatic phase_back_to_back();
+  task automatic phase_back_to_back(input int unsigned dims[$], input bit q8 = 1'b0);
     int unsigned sizes[5] = '{1, 7, 8, 9, 17};
-    for (int unsigned dim_index = 0; dim_index < 2; dim_index++) begin
+    string name;
+    name = q8 ? "Q8 back to back" : "back to back";
+    foreach (dims[dim_index]) begin
       for (int unsigned mode = 0; mode < 3; mode++) begin
         job_spec job;
-        int unsigned dim;
-        dim = (dim_index == 0) ? 64 : 256;
-        job = new_job("back to back", ion_mode_e'(mode), ion_fmt_e'(mode % 2), dim);
+        job = new_job(name, ion_mode_e'(mode), ion_fmt_e'(mode % 2), dims[dim_index], q8);
         for (int unsigned round = 0; round < 3; round++) begin
           foreach (sizes[index]) begin
             job.bags.push_back(
@@ -976,24 +1013,14 @@ module tb_accmerge;
         post_job(job);
       end
     end
-    drain("back to back");
+    drain(name);
   endtask
 
   // Poisoned, empty and discarded bags, job statuses and write errors
   task automatic phase_errors();
     for (int unsigned index = 0; index < 24; index++) begin
       job_spec job;
-      job = new_job(
-          "errors",
-          ion_mode_e'($urandom_range(
-              2
-          )),
-          ion_fmt_e'($urandom_range(
-              1
-          )),
-          64 + 16 * $urandom_range(
-              12)
-      );
+      job = random_job("errors");
       if ($urandom_range(2) == 0) begin
         job.end_status = ion_status_t'(16'(1 << $urandom_range(9)));
         job.end_status.out_write_err = 1'b0;
@@ -1019,12 +1046,7 @@ module tb_accmerge;
       bags = $urandom_range(0, 6);
       for (int unsigned bag_index = 0; bag_index < bags; bag_index++) begin
         int unsigned rows;
-        int unsigned pick;
-        pick = $urandom_range(99);
-        if (pick < 10) rows = 0;
-        else if (pick < 60) rows = $urandom_range(1, 12);
-        else if (pick < 97) rows = $urandom_range(13, 64);
-        else rows = $urandom_range(65, big_rows);
+        rows = random_rows(big_rows);
         job.bags.push_back(make_bag(
                            job,
                            ($urandom_range(
@@ -1042,13 +1064,8 @@ module tb_accmerge;
 
   // Largest bags
   task automatic phase_big();
-    job_spec job;
-    job = new_job("4096 rows", ModeSum, FmtFp32, 64);
-    job.bags.push_back(make_bag(job, BagNormal, 4096, FlavorCancel));
-    post_job(job);
-    job = new_job("4096 rows", ModeWeighted, FmtBf16, 256);
-    job.bags.push_back(make_bag(job, BagNormal, 4096, FlavorRandom));
-    post_job(job);
+    post_equal_bags("4096 rows", ModeSum, FmtFp32, 64, 1, 4096, FlavorCancel);
+    post_equal_bags("4096 rows", ModeWeighted, FmtBf16, 256, 1, 4096, FlavorRandom);
     drain("4096 rows");
   endtask
 
@@ -1070,12 +1087,7 @@ module tb_accmerge;
     set_pacing(0, 100, 100, 20, 0);
     row_beats = dim / Lanes;
     for (int unsigned index = 0; index < 4; index++) begin
-      job_spec job;
-      job = new_job("throughput", ModeSum, FmtFp32, dim);
-      for (int unsigned bag_index = 0; bag_index < 10; bag_index++) begin
-        job.bags.push_back(make_bag(job, BagNormal, rows, FlavorRandom));
-      end
-      post_job(job);
+      post_equal_bags("throughput", ModeSum, FmtFp32, dim, 10, rows, FlavorRandom);
     end
 
     // Measure from the second bag on, while release still has beats queued
@@ -1135,12 +1147,7 @@ module tb_accmerge;
 
     set_pacing(0, 100, 100, 20, 0);
     for (int unsigned index = 0; index < Jobs; index++) begin
-      job_spec job;
-      job = new_job("merge rate", ModeSum, FmtBf16, dim);
-      for (int unsigned bag_index = 0; bag_index < BagsPerJob; bag_index++) begin
-        job.bags.push_back(make_bag(job, BagNormal, rows, FlavorRandom));
-      end
-      post_job(job);
+      post_equal_bags("merge rate", ModeSum, FmtBf16, dim, BagsPerJob, rows, FlavorRandom);
     end
 
     // Time every bank free until the last bag is merged
@@ -1213,17 +1220,7 @@ module tb_accmerge;
       int unsigned pick;
       int unsigned bags;
       pick = $urandom_range(3);
-      job = new_job(
-          "failed and stopped",
-          ion_mode_e'($urandom_range(
-              2
-          )),
-          ion_fmt_e'($urandom_range(
-              1
-          )),
-          64 + 16 * $urandom_range(
-              12)
-      );
+      job  = random_job("failed and stopped");
       case (pick)
         0: begin
           job.failed = 1'b1;
@@ -1267,9 +1264,7 @@ module tb_accmerge;
     job_spec job;
     set_pacing(10, 70, 70, 30, 0);
     for (int unsigned index = 0; index < 3; index++) begin
-      job = new_job("cut by reset", ModeSum, FmtFp32, 128);
-      job.bags.push_back(make_bag(job, BagNormal, 20, FlavorRandom));
-      post_job(job);
+      post_equal_bags("cut by reset", ModeSum, FmtFp32, 128, 1, 20, FlavorRandom);
     end
     repeat (150) @(posedge clk);
     rst_n <= 1'b0;
@@ -1375,27 +1370,6 @@ module tb_accmerge;
     drain("Q8 corners");
   endtask
 
-  // Back-to-back Q8 bags around the partial count
-  task automatic phase_q8_back_to_back();
-    int unsigned sizes[5] = '{1, 7, 8, 9, 17};
-    int unsigned dims [3] = '{64, 80, 256};
-    foreach (dims[dim_index]) begin
-      for (int unsigned mode = 0; mode < 3; mode++) begin
-        job_spec job;
-        job = new_job("Q8 back to back", ion_mode_e'(mode), ion_fmt_e'(mode % 2), dims[dim_index],
-                      1'b1);
-        for (int unsigned round = 0; round < 3; round++) begin
-          foreach (sizes[index]) begin
-            job.bags.push_back(
-                make_bag(job, BagNormal, sizes[index], (round == 2) ? FlavorCancel : FlavorRandom));
-          end
-        end
-        post_job(job);
-      end
-    end
-    drain("Q8 back to back");
-  endtask
-
   // Random Q8 jobs over every dimension, mode and format, with bf16 jobs between them
   task automatic phase_q8_random(input int unsigned jobs, input int unsigned big_rows);
     for (int unsigned index = 0; index < jobs; index++) begin
@@ -1413,11 +1387,7 @@ module tb_accmerge;
         int unsigned rows;
         int unsigned pick;
         bag_kind_e   kind;
-        pick = $urandom_range(99);
-        if (pick < 10) rows = 0;
-        else if (pick < 60) rows = $urandom_range(1, 12);
-        else if (pick < 97) rows = $urandom_range(13, 64);
-        else rows = $urandom_range(65, big_rows);
+        rows = random_rows(big_rows);
         pick = $urandom_range(19);
         if (pick == 0) kind = BagDiscard;
         else if (pick == 1) kind = BagRowError;
@@ -1435,13 +1405,8 @@ module tb_accmerge;
 
   // Largest Q8 bags
   task automatic phase_q8_big();
-    job_spec job;
-    job = new_job("Q8 4096 rows", ModeWeighted, FmtFp32, 80, 1'b1);
-    job.bags.push_back(make_bag(job, BagNormal, 4096, FlavorCancel));
-    post_job(job);
-    job = new_job("Q8 4096 rows", ModeSum, FmtBf16, 64, 1'b1);
-    job.bags.push_back(make_bag(job, BagNormal, 4096, FlavorRandom));
-    post_job(job);
+    post_equal_bags("Q8 4096 rows", ModeWeighted, FmtFp32, 80, 1, 4096, FlavorCancel, 1'b1);
+    post_equal_bags("Q8 4096 rows", ModeSum, FmtBf16, 64, 1, 4096, FlavorRandom, 1'b1);
     drain("Q8 4096 rows");
   endtask
 `endif
@@ -1470,7 +1435,7 @@ module tb_accmerge;
     phase_corners();
     $display("[tb_accmerge] back-to-back bags of 1, 7, 8, 9 and 17 rows");
     set_pacing(0, 80, 80, 30, 0);
-    phase_back_to_back();
+    phase_back_to_back('{64, 256});
     $display("[tb_accmerge] poisoned, empty and discarded bags and write errors");
     set_pacing(15, 60, 60, 60, 15);
     phase_errors();
@@ -1497,7 +1462,7 @@ module tb_accmerge;
     phase_q8_corners();
     $display("[tb_accmerge] back-to-back Q8 bags of 1, 7, 8, 9 and 17 rows");
     set_pacing(0, 80, 80, 30, 0);
-    phase_q8_back_to_back();
+    phase_back_to_back('{64, 80, 256}, 1'b1);
     $display("[tb_accmerge] random Q8 and bf16 jobs");
     set_pacing(10, 75, 75, 50, 5);
     phase_q8_random(60 * scale, 300);
