@@ -66,7 +66,6 @@ module ion_accum
     ion_tok_kind_e             kind;
     logic                      bank_needed;
     logic [EntryDataWidth-1:0] data;
-    logic [Bf16Width-1:0]      weight;
     bank_addr_t                addr;
     logic                      first;
     logic                      max;
@@ -95,14 +94,12 @@ module ion_accum
   end
 
   // Form the input entry
-  // Sum and max multiply by one, whatever weight the token carries.
   entry_t entry_next;
 
   always_comb begin
     entry_next.kind        = grp_i.tok.kind;
     entry_next.bank_needed = (grp_i.tok.kind != TokJobEnd);
     entry_next.data        = entry_data;
-    entry_next.weight      = (grp_i.tok.mode == ModeWeighted) ? grp_i.tok.weight : Bf16One;
     entry_next.addr        = {grp_i.tok.partial, grp_i.group};
     entry_next.first       = grp_i.tok.first;
     entry_next.max         = (grp_i.tok.mode == ModeMax);
@@ -140,6 +137,24 @@ module ion_accum
   always_ff @(posedge clk) begin
     if (grp_fire) begin
       entry <= entry_next;
+    end
+  end
+
+  // Copy the weight for every lane
+  // Sum and max multiply by one, whatever weight the token carries. One weight register would
+  // drive all sixteen multipliers and miss the clock behind its buffer tree, so each lane loads
+  // its own copy, which synthesis keeps apart.
+  logic [Bf16Width-1:0] weight_next;
+  logic [Bf16Width-1:0] lane_weight [Lanes];
+
+  assign weight_next = (grp_i.tok.mode == ModeWeighted) ? grp_i.tok.weight : Bf16One;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (grp_fire) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        lane_weight[lane] <= weight_next;
+      end
     end
   end
 
@@ -387,7 +402,7 @@ module ion_accum
         .rst_n           (rst_n),
         .mul_valid_i     (entry_go && (entry.kind == TokRow)),
         .value_i         (entry.data[lane*ValueWidth+:ValueWidth]),
-        .weight_i        (entry.weight),
+        .weight_i        (lane_weight[lane]),
         .op_valid_i      (stage[OperandStage].valid && stage[OperandStage].row),
         .op_first_i      (stage[OperandStage].first),
         .op_max_i        (stage[OperandStage].max),
