@@ -64,19 +64,44 @@ module ion_merge_node
     return magnitude == 31'h7F80_0000;
   endfunction
 
-  // x > y for values that are not NaN, with the two zeros equal
-  function automatic logic greater(word_t x, word_t y);
-    if ((x[30:0] == '0) && (y[30:0] == '0)) begin
-      return 1'b0;
+  // Compare magnitudes in a tree of halves
+  // Written as a tree, because the operand select and this compare share the
+  // issue cycle, and a compare left to synthesis came out as a ripple chain.
+  function automatic logic magnitude_above(logic [30:0] x, logic [30:0] y);
+    logic [30:0] upper;
+    logic [30:0] same;
+    upper = x & ~y;
+    same  = ~(x ^ y);
+    for (int span = 1; span < 31; span = 2 * span) begin
+      for (int low = 0; low + span < 31; low = low + 2 * span) begin
+        upper[low] = upper[low+span] || (same[low+span] && upper[low]);
+        same[low]  = same[low+span] && same[low];
+      end
     end
-    if (x[31] != y[31]) begin
-      return !x[31];
-    end
-    if (!x[31]) begin
-      return x[30:0] > y[30:0];
-    end
-    return x[30:0] < y[30:0];
+    return upper[0];
   endfunction
+
+  // Order the magnitudes both ways
+  logic left_above;
+  logic right_above;
+
+  assign left_above  = magnitude_above(left_s[30:0], right_s[30:0]);
+  assign right_above = magnitude_above(right_s[30:0], left_s[30:0]);
+
+  // Right above left for values that are not NaN, with the two zeros equal
+  logic right_greater;
+
+  always_comb begin
+    if ((left_s[30:0] == '0) && (right_s[30:0] == '0)) begin
+      right_greater = 1'b0;
+    end else if (left_s[31] != right_s[31]) begin
+      right_greater = !right_s[31];
+    end else if (!right_s[31]) begin
+      right_greater = right_above;
+    end else begin
+      right_greater = left_above;
+    end
+  end
 
   // Classify, order by magnitude and apply the rules that bypass the adders
   logic  left_major;
@@ -89,7 +114,7 @@ module ion_merge_node
   logic  forced_next;
   word_t forced_s_next;
 
-  assign left_major = left_s[30:0] >= right_s[30:0];
+  assign left_major = !right_above;
   assign poison = is_nan(
       left_s[30:0]
   ) || is_nan(
@@ -114,7 +139,7 @@ module ion_merge_node
         forced_s_next = Fp32CanonNan;
       end else if (opposite_zeros) begin
         forced_s_next = PlusZero;
-      end else if (greater(right_s, left_s)) begin
+      end else if (right_greater) begin
         forced_s_next = right_s;
       end else begin
         forced_s_next = left_s;

@@ -21,6 +21,8 @@ module ion_merge_tree
   typedef logic [BankWordWidth-1:0] pairs_t;
 
   localparam word_t SignBit = 32'h8000_0000;
+  // A lane's pair holds its sum word, then its compensation word
+  localparam int unsigned PairWords = 2;
 
   // Operation in flight through the node lanes
   typedef struct packed {
@@ -70,6 +72,66 @@ module ion_merge_tree
     end
   end
 
+  // Decode the operand selects a cycle ahead, one copy per word of a lane
+  // Each select reaches 64 bits of every lane, so a shared decode would sit
+  // behind a wide buffer tree in front of the node's compare. The copies are
+  // kept apart so that synthesis does not join them again.
+  typedef struct packed {
+    logic node;
+    logic root;
+    logic pair;
+    logic leaf;
+  } left_sel_t;
+
+  typedef struct packed {
+    logic node;
+    logic root;
+    logic read;
+  } right_sel_t;
+
+  localparam left_sel_t LeftSelReset = '{node: 1'b0, root: 1'b0, pair: 1'b0, leaf: 1'b1};
+  localparam right_sel_t RightSelReset = '{node: 1'b0, root: 1'b0, read: 1'b1};
+
+  function automatic left_sel_t decode_left(ion_left_e left);
+    decode_left.leaf = (left == LeftLeaf);
+    decode_left.pair = (left == LeftPair);
+    decode_left.root = (left == LeftRoot);
+    decode_left.node = (left == LeftNode);
+  endfunction
+
+  function automatic right_sel_t decode_right(ion_right_e right);
+    decode_right.read = (right == RightRead);
+    decode_right.root = (right == RightRoot);
+    decode_right.node = (right != RightRead) && (right != RightRoot);
+  endfunction
+
+  left_sel_t  left_sel_next;
+  right_sel_t right_sel_next;
+  left_sel_t  left_sel       [Lanes][PairWords];
+  right_sel_t right_sel      [Lanes][PairWords];
+
+  assign left_sel_next  = decode_left(slot_i.issue.left);
+  assign right_sel_next = decode_right(slot_i.issue.right);
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        for (int unsigned word = 0; word < PairWords; word++) begin
+          left_sel[lane][word]  <= LeftSelReset;
+          right_sel[lane][word] <= RightSelReset;
+        end
+      end
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        for (int unsigned word = 0; word < PairWords; word++) begin
+          left_sel[lane][word]  <= left_sel_next;
+          right_sel[lane][word] <= right_sel_next;
+        end
+      end
+    end
+  end
+
   // Hold the left partial of a leaf
   pairs_t leaf_pairs;
 
@@ -96,17 +158,17 @@ module ion_merge_tree
     localparam int unsigned Base = lane * LaneWordWidth;
 
     ion_merge_node u_node (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .in_valid     (issue_valid),
-        .in_max       (issue_tag.max_mode),
-        .left_s       (issue_left[Base+:32]),
-        .left_c       (issue_left[Base+32+:32]),
-        .right_s      (issue_right[Base+:32]),
-        .right_c      (issue_right[Base+32+:32]),
-        .out_valid    (node_valid[lane]),
-        .out_s        (node_pairs[Base+:32]),
-        .out_c        (node_pairs[Base+32+:32])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (issue_valid),
+        .in_max   (issue_tag.max_mode),
+        .left_s   (issue_left[Base+:32]),
+        .left_c   (issue_left[Base+32+:32]),
+        .right_s  (issue_right[Base+:32]),
+        .right_c  (issue_right[Base+32+:32]),
+        .out_valid(node_valid[lane]),
+        .out_s    (node_pairs[Base+:32]),
+        .out_c    (node_pairs[Base+32+:32])
     );
   end
 
@@ -155,22 +217,24 @@ module ion_merge_tree
   end
 
   // Issue the node that the schedule names for this cycle
+  for (genvar word = 0; word < 2 * Lanes; word++) begin : gen_issue
+    localparam int unsigned Lane = word / PairWords;
+    localparam int unsigned Half = word % PairWords;
+    localparam int unsigned Base = word * 32;
+
+    assign issue_left[Base+:32] =
+        ({32{left_sel[Lane][Half].leaf}} & leaf_pairs[Base+:32]) |
+        ({32{left_sel[Lane][Half].pair}} & pair_pairs[Base+:32]) |
+        ({32{left_sel[Lane][Half].root}} & root_left_pairs[Base+:32]) |
+        ({32{left_sel[Lane][Half].node}} & node_pairs[Base+:32]);
+    assign issue_right[Base+:32] =
+        ({32{right_sel[Lane][Half].read}} & read_pairs[Base+:32]) |
+        ({32{right_sel[Lane][Half].root}} & root_right_pairs[Base+:32]) |
+        ({32{right_sel[Lane][Half].node}} & node_pairs[Base+:32]);
+  end
+
   always_comb begin
-    issue_tag   = '0;
-    issue_left  = node_pairs;
-    issue_right = node_pairs;
-    if (step.issue.left == LeftLeaf) begin
-      issue_left = leaf_pairs;
-    end else if (step.issue.left == LeftPair) begin
-      issue_left = pair_pairs;
-    end else if (step.issue.left == LeftRoot) begin
-      issue_left = root_left_pairs;
-    end
-    if (step.issue.right == RightRead) begin
-      issue_right = read_pairs;
-    end else if (step.issue.right == RightRoot) begin
-      issue_right = root_right_pairs;
-    end
+    issue_tag           = '0;
     issue_tag.valid     = step.issue.valid;
     issue_tag.dest      = step.issue.dest;
     issue_tag.normalize = step.issue.normalize;
@@ -275,6 +339,17 @@ module ion_merge_tree
   ion_merge_tree_lanes_aligned :
   assert property (final_valid == {Lanes{final_valid[0]}})
   else $error("ion_merge_tree: final adders out of step");
+
+  // Every lane copy of the operand selects follows the schedule
+  for (genvar word = 0; word < 2 * Lanes; word++) begin : gen_sel_check
+    ion_merge_tree_left_select :
+    assert property (left_sel[word/PairWords][word%PairWords] == decode_left(step.issue.left))
+    else $error("ion_merge_tree: left select of word %0d out of step", word);
+
+    ion_merge_tree_right_select :
+    assert property (right_sel[word/PairWords][word%PairWords] == decode_right(step.issue.right))
+    else $error("ion_merge_tree: right select of word %0d out of step", word);
+  end
 
   // Each hold is written once and read once, and never written while full
   logic [HoldCount-1:0] hold_load;
