@@ -146,7 +146,8 @@ module ion_vermgr
   logic          [  Tables-1:0] after_onehot;
   logic          [  Tables-1:0] next_onehot;
   logic          [  Tables-1:0] drain_onehot_q;
-  table_t                       drain_table_q;
+  table_t                       drain_table;
+  gen_t                         drain_gen;
   logic                         event_push;
   ion_event_t                   event_in;
   logic                         event_in_ready;
@@ -269,11 +270,19 @@ module ion_vermgr
   end
 
   // Reserve the at-once events and drain them, lowest table first
-  // The lowest pending table is found a cycle ahead, so the event write starts at a register
-  // rather than behind a 64-bit priority search. A drain always takes the lowest pending table,
-  // so the one after it is the lowest of the others.
+  // The lowest pending table is found a cycle ahead as a one-hot register, so the event write
+  // starts at that register rather than behind a 64-bit priority search. A drain always takes the
+  // lowest pending table, so the one after it is the lowest of the others. Its index is encoded
+  // from the register in the push cycle, which keeps the encoder off the priority search.
+  // Find the lowest set bit through a prefix OR in a tree, which keeps the search to log2(Tables)
+  // levels where an increment came out as a carry chain.
   function automatic logic [Tables-1:0] lowest_one(input logic [Tables-1:0] bits);
-    return bits & (~bits + Tables'(1));
+    logic [Tables-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < Tables; span = 2 * span) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
   endfunction
 
   function automatic table_t encode(input logic [Tables-1:0] onehot);
@@ -306,11 +315,18 @@ module ion_vermgr
     if (!rst_n) begin
       retire_pending_q <= '0;
       drain_onehot_q   <= '0;
-      drain_table_q    <= '0;
     end else begin
       retire_pending_q <= pending_next;
       drain_onehot_q   <= next_onehot;
-      drain_table_q    <= encode(next_onehot);
+    end
+  end
+
+  // Read the drained table's generation through its one-hot pick
+  always_comb begin
+    drain_table = encode(drain_onehot_q);
+    drain_gen   = '0;
+    for (int unsigned t = 0; t < Tables; t++) begin
+      drain_gen = drain_gen | (drain_onehot_q[t] ? gen_q[t] : '0);
     end
   end
 
@@ -558,8 +574,8 @@ module ion_vermgr
 
   always_comb begin
     if (drain_push) begin
-      event_in.table_id = drain_table_q;
-      event_in.gen      = gen_q[drain_table_q] - gen_t'(1);
+      event_in.table_id = drain_table;
+      event_in.gen      = drain_gen - gen_t'(1);
     end else begin
       event_in.table_id = pick_table_q;
       event_in.gen      = pick_gen_q;
@@ -607,7 +623,7 @@ module ion_vermgr
   else $error("ion_vermgr: registered drain pick is not the lowest pending table");
 
   ion_vermgr_drain_index :
-  assert property ((drain_onehot_q == '0) || drain_onehot_q[drain_table_q])
+  assert property ((drain_onehot_q == '0) || drain_onehot_q[drain_table])
   else $error("ion_vermgr: registered drain index differs from its one-hot pick");
 
   ion_vermgr_reserved_matches :

@@ -299,8 +299,8 @@ module ion_vermgr_fv
       assert (32'(u_dut.event_count) + 32'(u_dut.reserved_q) <= Depth);
       assert (32'(u_dut.reserved_q) == $countones(u_dut.retire_pending_q));
       assert (u_dut.drain_onehot_q == pending_low);
-      assert (32'(u_dut.drain_table_q) < Tables);
-      assert (u_dut.drain_onehot_q == '0 || u_dut.drain_onehot_q[u_dut.drain_table_q]);
+      assert (32'(u_dut.drain_table) < Tables);
+      assert (u_dut.drain_onehot_q == '0 || u_dut.drain_onehot_q[u_dut.drain_table]);
       assert ((u_dut.commit_state_q == StateDrain) == (u_dut.retire_pending_q != '0));
       if (u_dut.commit_state_q == StateTotal || u_dut.commit_state_q == StateApply) begin
         assert (u_dut.at_once_q == snapshot);
