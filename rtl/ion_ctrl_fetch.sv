@@ -93,13 +93,11 @@ module ion_ctrl_fetch
   logic                             turn_ok;
   logic       [       SeqWidth-1:0] setup_mask;
   logic       [       SeqWidth-1:0] setup_index;
-  logic       [       SeqWidth-1:0] setup_posted;
   room_t                            setup_ring_room;
-  logic       [  PageDescWidth-1:0] setup_page_slot;
-  logic       [    PageDescWidth:0] setup_page_room;
   count_t                           setup_register_limit;
+  (* keep *)
+  count_t                           ring_limit           [Rings];
   count_t                           setup_ring_limit;
-  count_t                           setup_page_limit;
   count_t                           setup_count;
   logic                             ar_fire;
 
@@ -119,6 +117,7 @@ module ion_ctrl_fetch
   logic                             low_err_q;
   logic       [       SeqWidth-1:0] desc_seq;
   logic       [ AddrWidth-1:CplLow] desc_cpl;
+  logic       [ AddrWidth-1:CplLow] cpl_next;
   logic                             desc_done;
   logic                             desc_err;
   logic                             desc_bad;
@@ -182,20 +181,35 @@ module ion_ctrl_fetch
   assign turn_ok = eligible[ring_q] && (turn_left_q != '0);
   assign setup_mask = SeqWidth'((RoomWidth'(1) << ring_size_i[ring_q]) - RoomWidth'(1));
   assign setup_index = cons_q[ring_q] & setup_mask;
-  assign setup_posted = ring_prod_i[ring_q] - cons_q[ring_q];
   assign setup_ring_room = {1'b0, ~setup_index & setup_mask} + RoomWidth'(1);
-  assign setup_page_slot = ring_desc_base_i[ring_q][PageLow-1:DescLow] +
-      setup_index[PageDescWidth-1:0];
-  assign setup_page_room = (PageDescWidth + 1)'(2 ** PageDescWidth) -
-      (PageDescWidth + 1)'(setup_page_slot);
 
-  // Take the least of the limits as a tree
-  // The posted count and the ring room come last, through the ring select and a carry chain, so
-  // they are paired first and pass two compares rather than up to three in a chain.
+  // Limit every ring's read before the ring select
+  // The posted count, the ring room and the page room each pass a carry chain, so they are
+  // formed for all rings at once and only their least passes the select of the ring in its turn.
+  // The limits are kept nets, or synthesis shares one set of carry chains behind the select.
+  for (genvar ring = 0; ring < Rings; ring++) begin : gen_ring_limit
+    logic  [     SeqWidth-1:0] mask;
+    logic  [     SeqWidth-1:0] index;
+    logic  [     SeqWidth-1:0] posted;
+    room_t                     ring_room;
+    logic  [PageDescWidth-1:0] page_slot;
+    logic  [  PageDescWidth:0] page_room;
+
+    assign mask = SeqWidth'((RoomWidth'(1) << ring_size_i[ring]) - RoomWidth'(1));
+    assign index = cons_q[ring] & mask;
+    assign posted = ring_prod_i[ring] - cons_q[ring];
+    assign ring_room = {1'b0, ~index & mask} + RoomWidth'(1);
+    assign page_slot = ring_desc_base_i[ring][PageLow-1:DescLow] + index[PageDescWidth-1:0];
+    assign page_room = (PageDescWidth + 1)'(2 ** PageDescWidth) - (PageDescWidth + 1)'(page_slot);
+    assign ring_limit[ring] = least(
+        least(clip(RoomWidth'(posted)), clip(ring_room)), clip(RoomWidth'(page_room))
+    );
+  end
+
+  // Take the least of the limits
   assign setup_register_limit = least(free_entries, clip(RoomWidth'(turn_left_q)));
-  assign setup_ring_limit = least(clip(RoomWidth'(setup_posted)), clip(setup_ring_room));
-  assign setup_page_limit = least(setup_register_limit, clip(RoomWidth'(setup_page_room)));
-  assign setup_count = least(setup_ring_limit, setup_page_limit);
+  assign setup_ring_limit = ring_limit[ring_q];
+  assign setup_count = least(setup_ring_limit, setup_register_limit);
 
   assign ar_fire = desc_ar_valid_o && desc_ar_ready_i;
 
@@ -315,9 +329,13 @@ module ion_ctrl_fetch
 
   // Pair the two beats of each descriptor
   assign desc_done = desc_r_valid_i && beat_high_q;
-  assign info_pop  = desc_done && (desc_num_q + count_t'(1) == info.count);
-  assign desc_seq  = (desc_num_q == '0) ? info.seq : seq_run_q;
-  assign desc_cpl  = (desc_num_q == '0) ? info.cpl : cpl_run_q;
+  assign info_pop = desc_done && (desc_num_q + count_t'(1) == info.count);
+  assign desc_seq = (desc_num_q == '0) ? info.seq : seq_run_q;
+  assign desc_cpl = (desc_num_q == '0) ? info.cpl : cpl_run_q;
+
+  // Step both completion addresses ahead of the select, which keeps it off the carry chain
+  assign cpl_next  = (desc_num_q == '0) ? info.cpl + (AddrWidth - CplLow)'(1) :
+      cpl_run_q + (AddrWidth - CplLow)'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,7 +351,7 @@ module ion_ctrl_fetch
       end else begin
         desc_num_q <= info_pop ? '0 : desc_num_q + count_t'(1);
         seq_run_q  <= desc_seq + SeqWidth'(1);
-        cpl_run_q  <= desc_cpl + (AddrWidth - CplLow)'(1);
+        cpl_run_q  <= cpl_next;
       end
     end
   end
