@@ -88,20 +88,20 @@ module ion_merge_node
   assign left_above  = magnitude_above(left_s[30:0], right_s[30:0]);
   assign right_above = magnitude_above(right_s[30:0], left_s[30:0]);
 
-  // Right above left for values that are not NaN, with the two zeros equal
-  logic right_greater;
-
-  always_comb begin
-    if ((left_s[30:0] == '0) && (right_s[30:0] == '0)) begin
-      right_greater = 1'b0;
-    end else if (left_s[31] != right_s[31]) begin
-      right_greater = !right_s[31];
-    end else if (!right_s[31]) begin
-      right_greater = right_above;
-    end else begin
-      right_greater = left_above;
+  // x > y for values that are not NaN, with the two zeros equal, given the
+  // magnitude orders of the two
+  function automatic logic greater(word_t x, word_t y, logic x_above, logic y_above);
+    if ((x[30:0] == '0) && (y[30:0] == '0)) begin
+      return 1'b0;
     end
-  end
+    if (x[31] != y[31]) begin
+      return !x[31];
+    end
+    if (!x[31]) begin
+      return x_above;
+    end
+    return y_above;
+  endfunction
 
   // Classify, order by magnitude and apply the rules that bypass the adders
   logic  left_major;
@@ -139,7 +139,7 @@ module ion_merge_node
         forced_s_next = Fp32CanonNan;
       end else if (opposite_zeros) begin
         forced_s_next = PlusZero;
-      end else if (right_greater) begin
+      end else if (greater(right_s, left_s, right_above, left_above)) begin
         forced_s_next = right_s;
       end else begin
         forced_s_next = left_s;
