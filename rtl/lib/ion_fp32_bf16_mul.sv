@@ -29,6 +29,9 @@ module ion_fp32_bf16_mul
   localparam int unsigned ZeroCountWidth = $clog2(SigWidth + 1);
   localparam int unsigned HalfZeroCountWidth = $clog2(HalfSigWidth + 1);
   localparam int unsigned ZeroSumWidth = $clog2(ProductWidth);
+  // The first stage adds the low half of the two product rows
+  localparam int unsigned SplitWidth = ProductWidth / 2;
+  localparam int unsigned HighWidth = ProductWidth - SplitWidth;
   // Signed exponent range covers -179 to 381
   localparam int unsigned ExpCalcWidth = ExpWidth + 3;
   localparam int Bias = 127;
@@ -66,6 +69,8 @@ module ion_fp32_bf16_mul
   typedef logic [HalfSigWidth-1:0] half_sig_t;
   typedef logic [ProductWidth-1:0] product_t;
   typedef logic [LowWidth-1:0] low_t;
+  typedef logic [SplitWidth-1:0] split_t;
+  typedef logic [HighWidth-1:0] high_t;
   typedef logic [ZeroCountWidth-1:0] zero_count_t;
   typedef logic [HalfZeroCountWidth-1:0] half_zero_count_t;
   typedef logic [ZeroSumWidth-1:0] zero_sum_t;
@@ -76,20 +81,19 @@ module ion_fp32_bf16_mul
   typedef logic [RemSpan-1:0] rem_span_t;
   typedef logic [RemZeroWidth-1:0] rem_zero_t;
 
-  // Partial products reduced to a sum row and a carry row
+  // Partial products reduced to two high rows and a low sum
   typedef struct packed {
-    logic       is_nan;
-    logic       is_inf;
-    logic       is_zero;
-    logic       sign;
-    product_t   sum_row;
-    product_t   carry_row;
-    zero_sum_t  zeros;
-    exp_calc_t  exponent;
-    scale_t     scale;
-    exp_calc_t  rem_exponent;
-    rem_shift_t rem_shift;
-    rem_shift_t rem_shift_carried;
+    logic      is_nan;
+    logic      is_inf;
+    logic      is_zero;
+    logic      sign;
+    high_t     sum_high;
+    high_t     carry_high;
+    logic      split_carry;
+    split_t    low_sum;
+    zero_sum_t zeros;
+    exp_calc_t exp_sum;
+    scale_t    scale;
   } row_stage_t;
 
   // Normalized product and its rounding decisions
@@ -101,7 +105,10 @@ module ion_fp32_bf16_mul
     sig_t       upper;
     low_t       low;
     logic       round_up;
-    exp_calc_t  result_exp;
+    exp_t       result_exp;
+    exp_t       result_exp_up;
+    logic       overflow;
+    logic       overflow_up;
     logic       underflow;
     frac_t      scaled_frac;
     logic       sub_round_up;
@@ -154,6 +161,45 @@ module ion_fp32_bf16_mul
     return value[RemShiftWidth-1:0];
   endfunction
 
+  // Add two half rows and a carry
+  // The carries are formed by a parallel prefix, in log depth rather than as
+  // the ripple chain that a plain add maps to.
+  function automatic logic [HighWidth:0] prefix_add(high_t x, high_t y, logic carry_in);
+    high_t generate_bits;
+    high_t propagate_bits;
+    high_t group_generate;
+    high_t group_propagate;
+    generate_bits = x & y;
+    propagate_bits = x ^ y;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < HighWidth; span = span * 2) begin
+      for (int bit_index = HighWidth - 1; bit_index >= span; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+    return {
+      group_generate[HighWidth-1], propagate_bits ^ {group_generate[HighWidth-2:0], carry_in}
+    };
+  endfunction
+
+  // Add one bit to a significand
+  // The carries are a prefix AND of the low bits, formed in log depth rather
+  // than as the ripple chain that a plain add of one maps to.
+  function automatic logic [SigWidth:0] increment(sig_t value, logic enable);
+    sig_t run;
+    run = value;
+    for (int span = 1; span < SigWidth; span = span * 2) begin
+      for (int bit_index = SigWidth - 1; bit_index >= span; bit_index--) begin
+        run[bit_index] = run[bit_index] & run[bit_index-span];
+      end
+    end
+    return {1'b0, value} ^ ({run, 1'b1} & {(SigWidth + 1) {enable}});
+  endfunction
+
   // Unpack operands
   exp_t       a_exp;
   exp_t       b_exp;
@@ -196,15 +242,14 @@ module ion_fp32_bf16_mul
   assign b_zeros = half_leading_zeros(b_sig);
 
   // Form exponents beside the multiply
+  // The product's exponent is finished in the next stage, beside the add.
   zero_sum_t zeros_sum;
   exp_calc_t exp_sum;
-  exp_calc_t exponent;
   exp_calc_t scale_raw;
   scale_t    scale;
 
   assign zeros_sum = zero_sum_t'(a_zeros) + zero_sum_t'(b_zeros);
   assign exp_sum   = exp_calc_t'(a_exp_eff) + exp_calc_t'(b_exp_eff);
-  assign exponent  = exp_sum - exp_calc_t'(Bias) - exp_calc_t'(zeros_sum);
   assign scale_raw = exp_sum - exp_calc_t'(ScaleBase);
 
   always_comb begin
@@ -239,22 +284,32 @@ module ion_fp32_bf16_mul
   assign level3    = compress(level2[0].sum, level2[0].carry, level2[1].sum);
   assign level4    = compress(level3.sum, level3.carry, level2[1].carry);
 
+  // Add the low half of the two rows
+  // Its low bits settle early in the reduction, and the carry into the high
+  // half is kept for the next stage.
+  product_t                sum_row;
+  product_t                carry_row;
+  logic     [SplitWidth:0] low_total;
+
+  assign sum_row   = level4.sum;
+  assign carry_row = level4.carry;
+  assign low_total = prefix_add(sum_row[SplitWidth-1:0], carry_row[SplitWidth-1:0], 1'b0);
+
   // Collect the first stage
   row_stage_t row_next;
 
   always_comb begin
-    row_next.is_nan            = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
-    row_next.is_inf            = a_inf || b_inf;
-    row_next.is_zero           = a_zero || b_zero;
-    row_next.sign              = a[31] ^ b[15];
-    row_next.sum_row           = level4.sum;
-    row_next.carry_row         = level4.carry;
-    row_next.zeros             = zeros_sum;
-    row_next.exponent          = exponent;
-    row_next.scale             = scale;
-    row_next.rem_exponent      = exponent - exp_calc_t'(RemExpOffset);
-    row_next.rem_shift         = clamp_rem_shift(exponent - exp_calc_t'(1));
-    row_next.rem_shift_carried = clamp_rem_shift(exponent);
+    row_next.is_nan      = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
+    row_next.is_inf      = a_inf || b_inf;
+    row_next.is_zero     = a_zero || b_zero;
+    row_next.sign        = a[31] ^ b[15];
+    row_next.sum_high    = sum_row[ProductWidth-1-:HighWidth];
+    row_next.carry_high  = carry_row[ProductWidth-1-:HighWidth];
+    row_next.split_carry = low_total[SplitWidth];
+    row_next.low_sum     = low_total[SplitWidth-1:0];
+    row_next.zeros       = zeros_sum;
+    row_next.exp_sum     = exp_sum;
+    row_next.scale       = scale;
   end
 
   // Register the partial product rows
@@ -275,21 +330,48 @@ module ion_fp32_bf16_mul
     row_side <= in_side;
   end
 
-  // Add the two rows
-  product_t product;
+  // Finish the add of the two rows
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [HighWidth:0] high_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  product_t               product;
 
-  assign product = row_q.sum_row + row_q.carry_row;
+  assign high_total = prefix_add(row_q.sum_high, row_q.carry_high, row_q.split_carry);
+  assign product    = {high_total[HighWidth-1:0], row_q.low_sum};
+
+  // Form the exponents for either place of the leading one
+  // Each result is formed for both values of the normalization carry, and for
+  // a rounding carry of the next stage, beside the add, so that the carry
+  // only selects. The bias and offsets are folded into constants, so that each
+  // result is one subtraction or one comparison from the exponent sum.
+  exp_calc_t  exp_base;
+  exp_t       exp_candidate      [3];
+  exp_calc_t  rem_exp_candidate  [2];
+  logic       under_candidate    [2];
+  logic       over_candidate     [3];
+  rem_shift_t rem_shift_candidate[2];
+
+  assign exp_base = row_q.exp_sum - exp_calc_t'(row_q.zeros);
+
+  for (genvar step = 0; step < 3; step++) begin : gen_exp_candidate
+    assign exp_candidate[step]  = exp_t'(exp_base - exp_calc_t'(Bias - step));
+    assign over_candidate[step] = (exp_base >= exp_calc_t'(int'(ExpMax) + Bias - step));
+  end
+
+  for (genvar step = 0; step < 2; step++) begin : gen_carry_candidate
+    assign under_candidate[step] = (exp_base <= exp_calc_t'(Bias - step));
+    assign rem_exp_candidate[step] = exp_base - exp_calc_t'(Bias + RemExpOffset - step);
+    assign rem_shift_candidate[step] = clamp_rem_shift(exp_base - exp_calc_t'(Bias + 1 - step));
+  end
 
   // Normalize the exact product so that its leading one is the top bit
-  product_t  shifted;
-  logic      carry;
-  product_t  normalized;
-  exp_calc_t result_exp;
+  product_t shifted;
+  logic     carry;
+  product_t normalized;
 
   assign shifted    = product << row_q.zeros;
   assign carry      = shifted[ProductWidth-1];
   assign normalized = carry ? shifted : {shifted[ProductWidth-2:0], 1'b0};
-  assign result_exp = row_q.exponent + exp_calc_t'(carry);
 
   // Decide the rounding of a normal product
   sig_t upper;
@@ -315,20 +397,23 @@ module ion_fp32_bf16_mul
   norm_stage_t norm_next;
 
   always_comb begin
-    norm_next.is_nan       = row_q.is_nan;
-    norm_next.is_inf       = row_q.is_inf;
-    norm_next.is_zero      = row_q.is_zero;
-    norm_next.sign         = row_q.sign;
-    norm_next.upper        = upper;
-    norm_next.low          = low;
-    norm_next.round_up     = round_up;
-    norm_next.result_exp   = result_exp;
-    norm_next.underflow    = (result_exp <= exp_calc_t'(0));
-    norm_next.scaled_frac  = scaled_frac;
-    norm_next.sub_round_up = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
-    norm_next.sub_inexact  = sub_round_bit || sub_sticky_bit;
-    norm_next.rem_exponent = row_q.rem_exponent + exp_calc_t'(carry);
-    norm_next.rem_shift    = carry ? row_q.rem_shift_carried : row_q.rem_shift;
+    norm_next.is_nan        = row_q.is_nan;
+    norm_next.is_inf        = row_q.is_inf;
+    norm_next.is_zero       = row_q.is_zero;
+    norm_next.sign          = row_q.sign;
+    norm_next.upper         = upper;
+    norm_next.low           = low;
+    norm_next.round_up      = round_up;
+    norm_next.result_exp    = carry ? exp_candidate[1] : exp_candidate[0];
+    norm_next.result_exp_up = carry ? exp_candidate[2] : exp_candidate[1];
+    norm_next.overflow      = carry ? over_candidate[1] : over_candidate[0];
+    norm_next.overflow_up   = carry ? over_candidate[2] : over_candidate[1];
+    norm_next.underflow     = carry ? under_candidate[1] : under_candidate[0];
+    norm_next.scaled_frac   = scaled_frac;
+    norm_next.sub_round_up  = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
+    norm_next.sub_inexact   = sub_round_bit || sub_sticky_bit;
+    norm_next.rem_exponent  = carry ? rem_exp_candidate[1] : rem_exp_candidate[0];
+    norm_next.rem_shift     = carry ? rem_shift_candidate[1] : rem_shift_candidate[0];
   end
 
   // Register the normalized product
@@ -353,28 +438,35 @@ module ion_fp32_bf16_mul
   end
 
   // Round a normal product
-  // The significand and its increment are formed side by side. A carry out
-  // of the increment leaves a zero fraction one binade up.
-  logic      [SigWidth:0] upper_next;
-  exp_calc_t              normal_exp;
-  frac_t                  normal_frac;
+  // A carry out of the increment leaves a zero fraction one binade up, and it
+  // is taken from the all-ones significand rather than from the increment.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [SigWidth:0] upper_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               round_carry;
+  exp_t               normal_exp;
+  frac_t              normal_frac;
+  logic               overflow;
 
-  assign upper_next  = {1'b0, norm_q.upper} + (SigWidth + 1)'(1);
-  assign normal_exp  = norm_q.result_exp + exp_calc_t'(norm_q.round_up && upper_next[SigWidth]);
-  assign normal_frac = norm_q.round_up ? upper_next[FracWidth-1:0] : norm_q.upper[FracWidth-1:0];
+  assign upper_next  = increment(norm_q.upper, norm_q.round_up);
+  assign round_carry = norm_q.round_up && (&norm_q.upper);
+  assign normal_exp  = round_carry ? norm_q.result_exp_up : norm_q.result_exp;
+  assign normal_frac = upper_next[FracWidth-1:0];
+  assign overflow    = round_carry ? norm_q.overflow_up : norm_q.overflow;
 
   // Round a subnormal product
   // The sum of the rounded fraction and its increment may carry into bit 23,
   // which is then the exponent's low bit of the smallest normal.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ SigWidth:0] subnormal_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [FracWidth:0] subnormal_value;
 
-  assign subnormal_value = {1'b0, norm_q.scaled_frac} + (FracWidth + 1)'(norm_q.sub_round_up);
+  assign subnormal_sum   = increment({1'b0, norm_q.scaled_frac}, norm_q.sub_round_up);
+  assign subnormal_value = subnormal_sum[FracWidth:0];
 
   // Select the product
-  logic        overflow;
   logic [31:0] result;
-
-  assign overflow = (normal_exp >= exp_calc_t'(ExpMax));
 
   always_comb begin
     if (norm_q.is_nan) begin
@@ -388,7 +480,7 @@ module ion_fp32_bf16_mul
     end else if (overflow) begin
       result = {norm_q.sign, ExpMax, frac_t'(0)};
     end else begin
-      result = {norm_q.sign, normal_exp[ExpWidth-1:0], normal_frac};
+      result = {norm_q.sign, normal_exp, normal_frac};
     end
   end
 
@@ -411,47 +503,66 @@ module ion_fp32_bf16_mul
     // Count the product bits that rounding dropped or added
     // Rounding up adds 256 - low units, at most 128, so the count fits the
     // width of the low bits.
+    low_t      count_down;
+    low_t      count_up;
     low_t      count;
     logic      rem_sign;
+    rem_zero_t zeros_down;
+    rem_zero_t zeros_up;
     rem_zero_t count_zeros;
 
-    assign count    = norm_q.round_up ? -norm_q.low : norm_q.low;
-    assign rem_sign = norm_q.sign ^ norm_q.round_up;
+    assign count_down = norm_q.low;
+    assign count_up   = -norm_q.low;
+    assign count      = norm_q.round_up ? count_up : count_down;
+    assign rem_sign   = norm_q.sign ^ norm_q.round_up;
 
-    // A remainder count of 128 is the only one with its top bit set
+    // Count leading zeros of both counts, for the rounding to select
+    // A remainder count of 128 is the only one with its top bit set.
     always_comb begin
-      count_zeros = rem_zero_t'(LowWidth - 1);
+      zeros_down = rem_zero_t'(LowWidth - 1);
+      zeros_up   = rem_zero_t'(LowWidth - 1);
       for (int bit_index = 0; bit_index < LowWidth; bit_index++) begin
-        if (count[bit_index]) begin
-          count_zeros = rem_zero_t'(LowWidth - 1 - bit_index);
+        if (count_down[bit_index]) begin
+          zeros_down = rem_zero_t'(LowWidth - 1 - bit_index);
+        end
+        if (count_up[bit_index]) begin
+          zeros_up = rem_zero_t'(LowWidth - 1 - bit_index);
         end
       end
     end
 
+    assign count_zeros = norm_q.round_up ? zeros_up : zeros_down;
+
     // Normalize a normal remainder
     // The leading one of the normalized count is implied.
-    exp_calc_t rem_exp;
+    exp_t rem_exp;
+    logic rem_underflow;
     /* verilator lint_off UNUSEDSIGNAL */
-    low_t      count_normalized;
+    low_t count_normalized;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign count_normalized = count << count_zeros;
-    assign rem_exp = norm_q.rem_exponent - exp_calc_t'(count_zeros);
+    assign rem_exp = norm_q.rem_exponent[ExpWidth-1:0] - exp_t'(count_zeros);
+    assign rem_underflow = (norm_q.rem_exponent <= exp_calc_t'(count_zeros));
 
     // Scale and round a subnormal remainder
-    rem_span_t rem_scaled;
-    frac_t     rem_frac;
-    logic      rem_round_bit;
-    logic      rem_sticky_bit;
-    logic      rem_round_up;
-    frac_t     rem_subnormal;
+    rem_span_t              rem_scaled;
+    frac_t                  rem_frac;
+    logic                   rem_round_bit;
+    logic                   rem_sticky_bit;
+    logic                   rem_round_up;
+    frac_t                  rem_subnormal;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic      [SigWidth:0] rem_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign rem_scaled = rem_span_t'(count) << norm_q.rem_shift;
     assign rem_frac = rem_scaled[LowWidth+:FracWidth];
     assign rem_round_bit = rem_scaled[LowWidth-1];
     assign rem_sticky_bit = |rem_scaled[LowWidth-2:0];
     assign rem_round_up = rem_round_bit && (rem_sticky_bit || rem_frac[0]);
-    assign rem_subnormal = rem_frac + frac_t'(rem_round_up);
+    assign rem_sum = increment({1'b0, rem_frac}, rem_round_up);
+    assign rem_subnormal = rem_sum[FracWidth-1:0];
 
     // Select the remainder
     logic [31:0] remainder;
@@ -466,14 +577,11 @@ module ion_fp32_bf16_mul
         remainder = {norm_q.sub_inexact && (norm_q.sign ^ norm_q.sub_round_up), 31'd0};
       end else if (overflow || (count == '0)) begin
         remainder = '0;
-      end else if (rem_exp <= exp_calc_t'(0)) begin
+      end else if (rem_underflow) begin
         remainder = {rem_sign, exp_t'(0), rem_subnormal};
       end else begin
         remainder = {
-          rem_sign,
-          rem_exp[ExpWidth-1:0],
-          count_normalized[LowWidth-2:0],
-          (FracWidth - LowWidth + 1)'(0)
+          rem_sign, rem_exp, count_normalized[LowWidth-2:0], (FracWidth - LowWidth + 1)'(0)
         };
       end
     end
