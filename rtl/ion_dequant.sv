@@ -28,13 +28,11 @@ module ion_dequant
   localparam int unsigned InDepth = 4;
 
   // Every entry issued is owed a place in the output queue, which has one for
-  // each stage from the multipliers' first register to the adders' output. A
-  // group that leaves returns its credit in the same cycle and results bypass
-  // an empty queue, so that this depth keeps one group per cycle flowing. The
-  // multipliers register the head entry's operands themselves, because a
-  // register of the unit's own would add a seventh place and take the queue
-  // past the size that flops may hold.
-  localparam int unsigned InfoDepth = WideMulLatency + AddLatency;
+  // each stage from the operand register to the adders' output. A group that
+  // leaves returns its credit in the same cycle and results bypass an empty
+  // queue, so that this depth keeps one group per cycle flowing.
+  localparam int unsigned OperandLatency = 1;
+  localparam int unsigned InfoDepth = OperandLatency + WideMulLatency + AddLatency;
   localparam int unsigned OutDepth = InfoDepth;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
@@ -48,6 +46,7 @@ module ion_dequant
   typedef logic [CodeWidth-1:0] code_t;
   typedef logic [ElementWidth-1:0] element_t;
   typedef logic [31:0] fp_t;
+  typedef logic [GroupWidth/2-1:0] half_group_t;
 
   typedef enum logic [1:0] {
     EntryToken = 2'd0,
@@ -66,6 +65,16 @@ module ion_dequant
     logic                 err;
     ion_tok_t             tok;
   } entry_t;
+
+  // Output queue entry, without the upper half of the data
+  // The data is queued in two halves, because a whole group times the depth
+  // is past the size that one array of flops may hold.
+  typedef struct packed {
+    half_group_t data;
+    beat_t       group;
+    logic        err;
+    ion_tok_t    tok;
+  } out_entry_t;
 
   // Fields that travel beside the lanes
   typedef struct packed {
@@ -256,6 +265,20 @@ module ion_dequant
     issue_info.tok   = head.tok;
   end
 
+  // Register the operands of the lanes
+  // A bf16 element takes the place of the code, since its lane multiplies by
+  // a zero scale and keeps the element that rides beside it.
+  fp_t      operand_scale;
+  element_t operand       [NumLanes];
+
+  always_ff @(posedge clk) begin
+    operand_scale <= head.scale;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      operand[lane] <= (head.kind == EntryWide) ? head.data[lane*ElementWidth+:ElementWidth] :
+          lane_code[lane];
+    end
+  end
+
   // Carry the group's fields beside the lanes
   // They load in every cycle, so that ready drives no enable of theirs.
   logic  [InfoDepth-1:0] info_valid;
@@ -295,10 +318,10 @@ module ion_dequant
     ) u_mul (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (issue),
-        .a        (head.scale),
-        .b        (lane_code[lane]),
-        .in_side  (head.data[lane*ElementWidth+:ElementWidth]),
+        .in_valid (info_valid[OperandLatency-1]),
+        .a        (operand_scale),
+        .b        (operand[lane]),
+        .in_side  (operand[lane]),
         .out_valid(product_valid[lane]),
         .prod     (product[lane]),
         .rem      (product_rem[lane]),
@@ -312,7 +335,7 @@ module ion_dequant
         .rst_n    (rst_n),
         .in_valid (product_valid[lane]),
         .a        (product[lane]),
-        .b        (info[WideMulLatency-1].bias),
+        .b        (info[OperandLatency+WideMulLatency-1].bias),
         .in_side  (product_element[lane]),
         .out_valid(lane_valid[lane]),
         .sum      (lane_sum[lane]),
@@ -326,13 +349,22 @@ module ion_dequant
   // Output queue
   // A result leaves at once while the queue is empty and the consumer is
   // ready, and waits in the queue otherwise.
-  logic                         result_valid;
-  ion_grp_t                     result;
-  logic                         out_push;
-  logic                         out_ready;
-  logic                         queue_valid;
-  ion_grp_t                     queue_head;
-  logic     [OutCountWidth-1:0] out_count;
+  logic                            result_valid;
+  ion_grp_t                        result;
+  logic                            out_push;
+  logic                            out_ready;
+  logic                            queue_valid;
+  out_entry_t                      queue_entry;
+  out_entry_t                      result_entry;
+  half_group_t                     queue_upper;
+  logic                            upper_ready;
+  logic                            upper_valid;
+  ion_grp_t                        queue_head;
+  logic        [OutCountWidth-1:0] out_count;
+  // The upper half's queue keeps step with the other, so its level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [OutCountWidth-1:0] upper_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign result_valid = info_valid[InfoDepth-1];
   assign result.data  = out_data;
@@ -341,20 +373,49 @@ module ion_dequant
   assign result.tok   = info[InfoDepth-1].tok;
   assign out_push     = result_valid && (queue_valid || !grp_ready_i);
 
+  always_comb begin
+    result_entry.data  = result.data[GroupWidth/2-1:0];
+    result_entry.group = result.group;
+    result_entry.err   = result.err;
+    result_entry.tok   = result.tok;
+  end
+
   ion_fifo #(
-      .data_t(ion_grp_t),
+      .data_t(out_entry_t),
       .Depth (OutDepth)
   ) u_out_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (out_push),
       .in_ready (out_ready),
-      .in_data  (result),
+      .in_data  (result_entry),
       .out_valid(queue_valid),
       .out_ready(grp_ready_i),
-      .out_data (queue_head),
+      .out_data (queue_entry),
       .count    (out_count)
   );
+
+  ion_fifo #(
+      .data_t(half_group_t),
+      .Depth (OutDepth)
+  ) u_out_upper_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (upper_ready),
+      .in_data  (result.data[GroupWidth-1:GroupWidth/2]),
+      .out_valid(upper_valid),
+      .out_ready(grp_ready_i),
+      .out_data (queue_upper),
+      .count    (upper_count)
+  );
+
+  always_comb begin
+    queue_head.data  = {queue_upper, queue_entry.data};
+    queue_head.group = queue_entry.group;
+    queue_head.err   = queue_entry.err;
+    queue_head.tok   = queue_entry.tok;
+  end
 
   assign grp_valid_o = queue_valid || result_valid;
   assign grp_o       = queue_valid ? queue_head : result;
@@ -365,7 +426,7 @@ module ion_dequant
     $error("ion_dequant: configuration does not match the package widths");
   end
 
-  if (OutDepth * $bits(ion_grp_t) >= FlopArrayBits) begin : gen_queue_check
+  if (OutDepth * $bits(out_entry_t) >= FlopArrayBits) begin : gen_queue_check
     $error("ion_dequant: output queue of %0d groups is too large for flops", OutDepth);
   end
 
@@ -490,6 +551,11 @@ module ion_dequant
   assert property (@(posedge clk) disable iff (!rst_n) in_push |-> in_ready)
   else $error("ion_dequant: input queue full when a beat entered");
 
+  ion_dequant_out_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upper_ready == out_ready && upper_valid == queue_valid)
+  else $error("ion_dequant: halves of the output queue out of step");
+
   ion_dequant_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
   else $error("ion_dequant: output queue full when a group arrived");
@@ -513,7 +579,8 @@ module ion_dequant
 
   ion_dequant_lanes_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    product_valid == {NumLanes{info_valid[WideMulLatency-1]}} && lane_valid == {NumLanes{result_valid}})
+    product_valid == {NumLanes{info_valid[OperandLatency+WideMulLatency-1]}}
+      && lane_valid == {NumLanes{result_valid}})
   else $error("ion_dequant: lane results out of step with their fields");
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_rem_check
