@@ -966,6 +966,12 @@ For example, a job whose offsets decrease at bag 2 completes with
 ``bad_offsets`` alone and bags 0 and 1 written, even when the index beat after
 bag 1's last entry returns SLVERR.
 
+The first failed entry that the engine reaches also bounds the job's row reads.
+The job reads no row of that entry or of any later one. Of the rows of the
+discarded bag that come before it, the job reads the first ones in row order,
+from none to all of them, depending on when the failed beat returns. Those
+reads retire normally, and their data is not used.
+
 A failed index or weight beat among the entries of a bag of more than 4,096
 rows is a metadata read error like any other, because those entries are read
 as well. If the first entry that the failed beat holds lies in the long bag,
