@@ -465,7 +465,9 @@ order, since tag allocation is not specified. It accepts a row in any number
 of bursts, and reports how many rows were split and how many of those crossed
 a page. It lets the engine skip the other rows of a bag with an index past the
 row count, and the rows after a failed row read in its bag, and reports how
-many were skipped. It checks that a job reads a version that its outcome
+many were skipped. In a bag discarded by a failed metadata beat it accepts any
+first part of the rows ahead of the failed entry, and no row after a row that
+was left out. It checks that a job reads a version that its outcome
 allows, and never an older one than a job admitted before it, but not that it
 is the version active in the cycle of its admission, which the testbench does
 not see.

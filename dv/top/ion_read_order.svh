@@ -9,6 +9,7 @@
     int unsigned idx[$];
     addr_t addr[$];
     bit required[$];
+    bit discarded[$];
 
     function new(ion_job_expect x);
       this.x = x;
@@ -22,8 +23,11 @@
           row.push_back(i);
           idx.push_back(x.bag_index[b][i]);
           addr.push_back(x.bag_row_addr[b][k]);
-          // Rows ahead of a failed metadata entry are issued before the job stops
-          required.push_back(x.bag_row_req[b][k] || (!x.written[b] && x.status[StMetaReadErr]));
+          required.push_back(x.bag_row_req[b][k]);
+
+          // Mark the rows of a bag discarded by a metadata read error, which the job may stop
+          // reading at any of them
+          discarded.push_back(!x.written[b] && x.status[StMetaReadErr]);
           if (x.bag_row_addr[b][k] != x.version.base + addr_t'(x.bag_index[b][i]) *
               addr_t'(x.version.stride)) begin
             ion_log::fail($sformatf("%s bag %0d row %0d: model row address 0x%012h does not fit index %0d",
@@ -107,7 +111,8 @@
     endfunction
 
     // Entry of list l that a read continues, -1 if none; skipped tells whether optional rows
-    // were passed over, and loose passes over up to two required rows too
+    // were passed over, and loose passes over up to two required rows too. A row of a
+    // discarded bag is never passed over, because the job reads no row after one that it left.
     function int find(ion_order_list l, ion_order_read rd, bit loose, output bit skipped);
       int unsigned missed;
       skipped = 0;
@@ -121,6 +126,7 @@
       for (int e = 0; e < l.bag.size(); e++) begin
         if (started && key(l, e) <= last_key) continue;
         if (l.idx[e] == rd.idx && rd.beat + rd.len + 1 <= l.beats) return e;
+        if (l.discarded[e]) return -1;
         if (l.required[e] && (!loose || missed == 2)) return -1;
         if (l.required[e]) missed++;
         skipped = 1;
@@ -175,6 +181,20 @@
       return "";
     endfunction
 
+    // Rows of a discarded bag that the job left unread
+    function int unsigned discarded_unread();
+      ion_order_list l;
+      int unsigned n;
+      l = end_list();
+      n = 0;
+      if (l == null) return 0;
+      for (int e = 0; e < l.bag.size(); e++) begin
+        if (started && key(l, e) <= last_key) continue;
+        if (l.discarded[e]) n++;
+      end
+      return n;
+    endfunction
+
     // Required rows left unread, which only an abort allows
     function bit cut();
       ion_order_list l;
@@ -221,6 +241,8 @@
     int unsigned jobs_without_reads;
     int unsigned jobs_cut;
     int unsigned optional_skipped;
+    int unsigned discarded_left;
+    int unsigned jobs_discarded_left;
     int unsigned failures;
 
     function void reset_state();
@@ -388,6 +410,10 @@
       jobs_placed++;
       if (j.reads == 0) jobs_without_reads++;
       if (j.aborted() && j.cut()) jobs_cut++;
+      if (!j.aborted() && j.discarded_unread() != 0) begin
+        discarded_left += j.discarded_unread();
+        jobs_discarded_left++;
+      end
       if (j.ambiguous()) begin
         jobs_ambiguous++;
         if (j.reads != 0) jobs_ambiguous_read++;
@@ -409,6 +435,8 @@
       jobs_without_reads = 0;
       jobs_cut = 0;
       optional_skipped = 0;
+      discarded_left = 0;
+      jobs_discarded_left = 0;
       failures = 0;
       last_reader.delete();
       foreach (admitted[k]) admitted[k] = new(admitted[k].rec);
@@ -476,6 +504,8 @@
       $display("read order: %0d row reads of %0d jobs in admission order, placed in %0d bags (%0d rows split, %0d of them at a 4 KB page, %0d optional rows passed over, %0d jobs with no row read, %0d cut short by an abort)",
                reads_placed, jobs_placed, bags_placed, rows_split, rows_split_page,
                optional_skipped, jobs_without_reads, jobs_cut);
+      $display("read order: %0d jobs stopped by a metadata read error and not aborted left %0d rows of their discarded bag unread",
+               jobs_discarded_left, discarded_left);
       $display("read order: %0d row reads in %0d bags belong to %0d of the %0d jobs whose outcome fits more than one version",
                reads_ambiguous, bags_ambiguous, jobs_ambiguous_read, jobs_ambiguous);
       ion_log::check(failures == 0, $sformatf("read order: %0d failures", failures));

@@ -69,6 +69,45 @@ module tb_ion_read_order;
     return rec;
   endfunction
 
+  // One job on ring 0 at index j under gen 1 whose metadata read failed at entry cut of bag
+  // stop_bag, so that bag is discarded and its rows ahead of the entry are optional
+  function automatic ion_job_rec make_meta_job(int unsigned j, int unsigned stop_bag,
+                                               int unsigned cut);
+    ion_job_rec rec;
+    ion_job_expect x;
+    int unsigned indices[2][3];
+    indices = '{'{11, 12, 13}, '{14, 15, 60}};
+    x = new();
+    x.version = versions[1];
+    x.admitted_bags = 1;
+    x.status = 0;
+    x.status[StMetaReadErr] = 1;
+    x.written = new[2];
+    x.bag_index = new[2];
+    x.bag_row_addr = new[2];
+    x.bag_row_req = new[2];
+    for (int unsigned b = 0; b <= stop_bag; b++) begin
+      x.written[b] = b < stop_bag;
+      x.bag_index[b] = new[3];
+      for (int unsigned i = 0; i < 3; i++) begin
+        x.bag_index[b][i] = indices[b][i];
+        if (b == stop_bag && i >= cut) continue;
+        x.add_read(b, versions[1].base + addr_t'(indices[b][i]) * versions[1].stride,
+                   b < stop_bag);
+      end
+    end
+    rec = new();
+    rec.ring = 0;
+    rec.index = j;
+    rec.done = 0;
+    rec.cand.push_back(x);
+    rec.chosen = x;
+    rec.record[0] = x.status;
+    for (int unsigned b = 0; b < stop_bag; b++) rec.out_beats[{b, 8'd0}] = '0;
+    sb.by_ring[0][j] = rec;
+    return rec;
+  endfunction
+
   // Fetch of the descriptors of indices first to first + count - 1
   function automatic void fetch(int unsigned first, int unsigned count);
     ion_read rd;
@@ -166,6 +205,44 @@ module tb_ion_read_order;
     job_rows(1);
     run_case("a job cut by an abort in its unwritten bag", 0);
 
+    // Check jobs stopped by a failed index beat at entry 2 of bag 1, or of bag 0
+    void'(make_meta_job(0, 1, 2));
+    fetch(0, 1);
+    row(1, 11);
+    row(1, 12);
+    row(1, 13);
+    run_case("a failed index beat, no row of the discarded bag read", 0);
+
+    void'(make_meta_job(0, 1, 2));
+    fetch(0, 1);
+    row(1, 11);
+    row(1, 12);
+    row(1, 13);
+    row(1, 14);
+    run_case("a failed index beat, the discarded bag read in part", 0);
+
+    void'(make_meta_job(0, 1, 2));
+    fetch(0, 1);
+    row(1, 11);
+    row(1, 12);
+    row(1, 13);
+    row(1, 14);
+    row(1, 15);
+    run_case("a failed index beat, every row ahead of the failed entry read", 0);
+
+    void'(make_meta_job(0, 0, 2));
+    void'(make_job(1, 1, 0, 0, 2));
+    fetch(0, 2);
+    job_rows(1);
+    run_case("a failed index beat in bag 0, no row read, then the next job", 0);
+
+    void'(make_meta_job(0, 0, 2));
+    void'(make_job(1, 1, 0, 0, 2));
+    fetch(0, 2);
+    row(1, 11);
+    job_rows(1);
+    run_case("a failed index beat in bag 0, one row read, then the next job", 0);
+
     // Faulty streams
     $display("checking faulty streams");
     void'(make_job(0, 1, 2, 0, 2));
@@ -237,6 +314,36 @@ module tb_ion_read_order;
     job_rows(1);
     row(1, 11);
     run_case("a read after every job has ended", 1);
+
+    void'(make_meta_job(0, 1, 2));
+    fetch(0, 1);
+    row(1, 11);
+    row(1, 12);
+    row(1, 13);
+    row(1, 14);
+    row(1, 15);
+    row(1, 60);
+    run_case("a failed index beat, the failed entry read", 1);
+
+    void'(make_meta_job(0, 1, 2));
+    fetch(0, 1);
+    row(1, 11);
+    row(1, 12);
+    row(1, 13);
+    row(1, 15);
+    run_case("a failed index beat, a row of the discarded bag read after one left", 1);
+
+    void'(make_meta_job(0, 1, 2));
+    fetch(0, 1);
+    row(1, 11);
+    row(1, 13);
+    row(1, 14);
+    run_case("a failed index beat, a row of a written bag left", 1);
+
+    void'(make_meta_job(0, 0, 2));
+    fetch(0, 1);
+    row(1, 12);
+    run_case("a failed index beat in bag 0, its second row read alone", 1);
 
     expect_true(ion_log::errors == 0, "a case flagged more failures than it expects");
     $display("%0d passed, %0d failed", passed, failed);
