@@ -261,14 +261,6 @@ macros are placeholders, so this changes no real layout.
   accumulator lanes) and its third (-109.1 ps). The multiplier was split into
   three stages for this, and two restructurings of it were tried and were
   worse.
-- `top-traffic-q8-q` passes in the simulator, but its Verilator build in the
-  coverage run fails the read order check: ring 7 job 3, which met an index
-  read error, completed with `meta_read_err` as the model expects and issued
-  no row read, while the check expected row 0 of bag 0 to be read before the
-  failed entry. The run's start state and so its traffic differ from the
-  simulator's. Whether the check or the streamer is wrong is not yet known.
-  The coverage run leaves the test out (`COV_SKIP`), and both builds reach the
-  same figures and every cover point without it.
 - The dequantizer takes its output ready from the accumulator in the same
   cycle, into its credit count and input queue, so the accumulator's input
   decision and the dequantizer's issue form one combinational path. It is not
