@@ -8,6 +8,9 @@
 #   black boxes, for a netlist that keeps them apart and proves them alone.
 #   EQUIV_ELAB_TOP names the design in which TOP is a module kept apart, where
 #   TOP takes its parameters from that design rather than its defaults.
+#   EQUIV_PARAMETERS gives parameters of the design read from FILE_LIST (that
+#   design where one is named, else TOP) as NAME=VALUE words, as the synthesis
+#   run that made NETLIST was given them.
 #   Only eqcheck's exit status 0 passes; the script exits with that status.
 
 set -euo pipefail
@@ -78,24 +81,32 @@ cp -r "$stages" "$work/in/stages"
 # written from the elaborated source, whose modules take none. A module of a
 # larger design is taken from that design's elaborated source the same way.
 sources=(-D ION_ASAP7_MACROS -f "$file_list")
+parameters=()
+for word in ${EQUIV_PARAMETERS:-}; do
+  parameters+=(-G "$word")
+done
+if [ ${#parameters[@]} -gt 0 ]; then
+  echo "equiv: parameters $EQUIV_PARAMETERS"
+fi
 elab_top=${EQUIV_ELAB_TOP:-}
 if [ -n "${EQUIV_BOXES:-}" ] && [ -z "$elab_top" ]; then
   elab_top=$top
 fi
 if [ -n "$elab_top" ]; then
   echo "equiv: elaborating $elab_top with its modules apart"
-  $SYNTHESIS elab --top "$elab_top" --keep-hier "${libs[@]}" -D ION_ASAP7_MACROS -f "$file_list" \
+  $SYNTHESIS elab --top "$elab_top" --keep-hier "${libs[@]}" "${parameters[@]}" -D ION_ASAP7_MACROS -f "$file_list" \
     -o "$work/in/elab.sv" > "$work/elab.log" 2>&1 || {
     echo "equiv: $elab_top was not elaborated, see $work/elab.log" >&2
     tail -n 20 "$work/elab.log" >&2
     exit 4
   }
   sources=("$work/in/elab.sv")
+  parameters=()
 fi
 
 # Write the reference
 echo "equiv: writing the reference of $top"
-$SYNTHESIS ref --top "$top" "${libs[@]}" "${boxes[@]}" "${sources[@]}" -o "$work/in/ref.v" \
+$SYNTHESIS ref --top "$top" "${libs[@]}" "${boxes[@]}" "${parameters[@]}" "${sources[@]}" -o "$work/in/ref.v" \
   --findings "$work/in/findings.txt" > "$work/ref.log" 2>&1 || {
   echo "equiv: the reference of $top was not written, see $work/ref.log" >&2
   tail -n 20 "$work/ref.log" >&2

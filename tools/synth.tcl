@@ -4,7 +4,9 @@
 #   The netlist, the reports and summary.txt go to OUT_DIR. With STAGES_DIR,
 #   the inner stages that guide the equivalence check are written there.
 #   SYNTH_KEEP_MODULES in the environment names modules whose boundaries
-#   stay in the netlist, with the ports of their source.
+#   stay in the netlist, with the ports of their source. SYNTH_PARAMETERS
+#   gives parameters of the top as NAME=VALUE words, such as
+#   Cfg=ion_pkg::IonCfgQ for a unit of build Q synthesized alone.
 
 if {[llength $argv] < 4 || [llength $argv] > 5} {
   puts stderr "synth: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR \[STAGES_DIR\]"
@@ -90,7 +92,22 @@ set blackboxes {}
 foreach cell $macro_cells {
   lappend blackboxes -blackbox $cell
 }
-read_rtl -top $top -define ION_ASAP7_MACROS {*}$blackboxes {*}$sources
+
+# Set the top's parameters where given
+set parameters {}
+if {[info exists env(SYNTH_PARAMETERS)]} {
+  foreach word $env(SYNTH_PARAMETERS) {
+    if {![regexp {^\w+=\S+$} $word]} {
+      puts stderr "synth: parameter '$word' is not NAME=VALUE"
+      exit 2
+    }
+    lappend parameters -parameter $word
+  }
+}
+if {[llength $parameters] > 0} {
+  puts "synth: parameters of $top: $env(SYNTH_PARAMETERS)"
+}
+read_rtl -top $top -define ION_ASAP7_MACROS {*}$blackboxes {*}$parameters {*}$sources
 read_sdc $sdc
 
 # Synthesize, keeping the stages where asked

@@ -39,15 +39,16 @@ LINT_RUN = $(VERILATOR) --lint-only -Wall --top-module $(2) $(3) -f $(1) && \
 	$(SLANG) --top $(2) -f $(1)
 
 # Synthesize one top for ASAP7 at the slow corner
-#   $(call SYNTH_RUN,files.f,top,constraints.sdc,out dir[,stages dir[,kept modules]])
+#   $(call SYNTH_RUN,files.f,top,constraints.sdc,out dir[,stages dir[,kept modules[,parameters]]])
 # The netlist, the tool's reports and summary.txt go to the output folder. The
 # clock's slack by the tool's layout estimate (note FLOW-040) is added to the
 # summary as clock_slack_ps. With a stages folder, the inner stages that guide
 # the equivalence check are written there. Kept modules stay apart in the
-# netlist, with the ports of their source.
+# netlist, with the ports of their source. Parameters of the top are given as
+# NAME=VALUE words.
 SYNTH_RUN = echo "synth: $(2), log $(4)/synth.log" && mkdir -p $(4) && \
 	rm -f $(4)/summary.txt && \
-	{ NUM_CORES=`nproc` SYNTH_KEEP_MODULES="$(6)" $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) 2>&1; \
+	{ NUM_CORES=`nproc` SYNTH_KEEP_MODULES="$(6)" SYNTH_PARAMETERS="$(7)" $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) 2>&1; \
 	  echo $$? > $(4)/synth.status; } | tee $(4)/synth.log && \
 	( exit `cat $(4)/synth.status` ) && \
 	slack=`sed -n -e 's/^Note: \[FLOW-040\] .* met with \([0-9.]*\) ps to spare.*/\1/p' \
@@ -79,11 +80,12 @@ PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
 	( exit `cat $(5)/flow.status` )
 
 # Prove a netlist equal to its source
-#   $(call EQUIV_RUN,files.f,top,netlist,stages dir,work dir,budget in s)
+#   $(call EQUIV_RUN,files.f,top,netlist,stages dir,work dir,budget in s[,parameters])
 # The stages are those of the synthesis run that wrote the netlist before
-# layout. Only a proof passes: a difference, no answer within the budget or
-# a check that did not run fails.
-EQUIV_RUN = SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
+# layout, and the parameters those that it gave the top. Only a proof passes:
+# a difference, no answer within the budget or a check that did not run
+# fails.
+EQUIV_RUN = EQUIV_PARAMETERS="$(7)" SYNTHESIS=$(SYNTHESIS) EQUIVALENCE=$(EQUIVALENCE) \
 	bash tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # Prove one module that a netlist keeps apart equal to its source, with the
