@@ -22,7 +22,12 @@ module tb_ion_gate_reset;
   bit            in_reset;
   bit            checking;
 
+  // Top of build S or build Q
+`ifdef ION_BUILD_Q
+  ion_top_q dut (
+`else
   ion_top dut (
+`endif
       .clk      (clk),
       .rst_n    (rst_n),
       .reg_req_i(reg_req),

@@ -18,16 +18,24 @@ module tb_ion_top;
     .rst_n(sys.rst_n)
   );
 
-  // Build S or build Q; build S keeps the top's default, because a netlist has no parameter
+  // Build S or build Q; build S keeps the top's default, because a netlist has no parameter,
+  // and the netlist of build Q is taken by the name of its own top (ION_NETLIST)
 `ifdef ION_BUILD_Q
   localparam ion_cfg_t Cfg = IonCfgQ;
+`ifdef ION_NETLIST
+`define ION_TOP ion_top_q
+`define ION_TOP_PARAMS
+`else
+`define ION_TOP ion_top
 `define ION_TOP_PARAMS #(.Cfg(IonCfgQ))
+`endif
 `else
   localparam ion_cfg_t Cfg = IonCfgS;
+`define ION_TOP ion_top
 `define ION_TOP_PARAMS
 `endif
 
-  ion_top `ION_TOP_PARAMS dut (
+  `ION_TOP `ION_TOP_PARAMS dut (
     .clk(clk),
     .rst_n(sys.rst_n),
     .reg_req_i(reg_if.req),
@@ -47,8 +55,11 @@ module tb_ion_top;
     .irq(reg_if.irq)
   );
 
+  // The Q8 points watch the design's units, which a netlist does not have
 `ifdef ION_BUILD_Q
+`ifndef ION_NETLIST
   ion_cov_q cov_q (.clk(clk), .rst_n(sys.rst_n));
+`endif
 `endif
 
   // Probe the accumulator's input handshake and hazard wait, for the rate figure and the
