@@ -82,10 +82,12 @@ elab:
 # Build for synthesis and layout
 # BUILD_CFG picks the build that synth and pnr take: s reads bf16 tables, q
 # also row-wise 8-bit tables. Each has its file list, its top, the units of
-# its top level and the units that are also laid out alone. The units of
-# build Q take their configuration from its top rather than from their
-# defaults, which are build S's, so their proofs read it from there and none
-# is laid out alone.
+# its top level and the units that are also laid out alone. The units take
+# build S's configuration by default, so a unit of build Q synthesized or
+# proved alone is given the parameters of CFG_PARAMS. Build Q lays out alone
+# the dequantizer and the units that its configuration changes. ion_merge and
+# ion_memport read no field that differs between the builds, so their layouts
+# are those of build S.
 BUILD_CFG ?= s
 CFG_FILES_s   := rtl/ion_s.f
 CFG_TOP_s     := ion_top
@@ -96,15 +98,27 @@ CFG_OUT_s     :=
 CFG_FILES_q   := rtl/ion_q.f
 CFG_TOP_q     := ion_top_q
 CFG_UNITS_q   := $(CFG_UNITS_s) ion_dequant
-CFG_LAYOUTS_q :=
-CFG_OWN_q     :=
+CFG_LAYOUTS_q := ion_dequant ion_accum ion_rob ion_stream ion_ctrl ion_vermgr
+CFG_OWN_q     := ion_merge
 CFG_OUT_q     := -q
+CFG_PARAMS_s  :=
+CFG_PARAMS_q  := Cfg=ion_pkg::IonCfgQ
+CFG_GATE_s    := dv/gate/files.f
+CFG_GATE_q    := dv/gate/files_q.f
+CFG_RESET_s   := dv/gate/reset.f
+CFG_RESET_q   := dv/gate/reset_q.f
+CFG_SMOKE_s   := smoke 1
+CFG_SMOKE_q   := q8_mixed 131
 CFG_FILES     := $(CFG_FILES_$(BUILD_CFG))
 CFG_TOP       := $(CFG_TOP_$(BUILD_CFG))
 CFG_UNITS     := $(CFG_UNITS_$(BUILD_CFG))
 CFG_LAYOUTS   := $(CFG_LAYOUTS_$(BUILD_CFG))
 CFG_OWN       := $(CFG_OWN_$(BUILD_CFG))
 CFG_OUT       := $(CFG_OUT_$(BUILD_CFG))
+CFG_PARAMS    := $(CFG_PARAMS_$(BUILD_CFG))
+CFG_GATE      := $(CFG_GATE_$(BUILD_CFG))
+CFG_RESET     := $(CFG_RESET_$(BUILD_CFG))
+CFG_SMOKE     := $(CFG_SMOKE_$(BUILD_CFG))
 ifeq ($(CFG_TOP),)
 $(error BUILD_CFG must be s or q, not '$(BUILD_CFG)')
 endif
@@ -119,9 +133,9 @@ synth:
 # Each design of PNR_DESIGNS (the whole block, then the units laid out alone)
 # is synthesized, placed and routed at full size from one config and one SDC,
 # checked against the sign-off rules and proved equal to its source. The
-# block's synthesized netlist also runs the smoke test and the reset check
-# from unknown state, which use the testbench of build S and so run for it
-# alone.
+# block's synthesized netlist also runs one top-level test (the smoke test in
+# build S, bf16 and Q8 jobs side by side in build Q) and the reset check from
+# unknown state.
 # The proof of the whole block's routed netlist against its source does not
 # finish within the budget, so it is split into steps that each decide. The
 # block is synthesized with its units apart, pnr-<top> proves its routed
@@ -132,13 +146,15 @@ synth:
 # synthesis runs, whose stages guide their proofs. In the block's own netlist
 # the proof of ion_merge finds no partner for the registers that synthesis
 # joined and ends undecided, with no stages of its own to guide it.
-# PNR_JOBS steps run at a time, each step's output in its own log.
+# PNR_JOBS steps run at a time, each step's output in its own log. Every
+# netlist that a step needs is made before the step starts, so that no two
+# steps synthesize the same design at once.
 PNR_DESIGNS ?= $(CFG_TOP) $(CFG_LAYOUTS)
 PNR_OUT     := $(BUILD)/pnr$(CFG_OUT)
 PNR_SDC     := syn/ion_layout.sdc
 PNR_JOBS    ?= 2
 PNR_EQUIV_BUDGET ?= 3600
-PNR_GATE    := $(if $(filter s,$(BUILD_CFG)),pnr-gate-smoke pnr-gate-reset)
+PNR_GATE    := pnr-gate-smoke pnr-gate-reset
 PNR_STEPS   := $(PNR_GATE) $(if $(filter $(CFG_TOP),$(PNR_DESIGNS)),pnr-rtl-$(CFG_TOP)) \
 	$(addprefix pnr-,$(PNR_DESIGNS))
 PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC) tools/synth.tcl
@@ -163,8 +179,12 @@ pnr:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Build the block's netlist once before its two gate-level steps start
-$(PNR_OUT)/status/pnr-gate-smoke $(PNR_OUT)/status/pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
+# Build each netlist and the macro abstracts once, before the steps that read them start
+$(addprefix $(PNR_OUT)/status/,$(PNR_GATE) pnr-rtl-$(CFG_TOP) pnr-$(CFG_TOP)): \
+	$(PNR_OUT)/$(CFG_TOP)/block/done
+$(addprefix $(PNR_OUT)/status/pnr-,$(filter-out $(CFG_TOP),$(PNR_DESIGNS))): \
+	$(PNR_OUT)/status/pnr-%: $(PNR_OUT)/%/synth/done
+$(addprefix $(PNR_OUT)/status/pnr-,$(PNR_DESIGNS)): $(PNR_MACRO_LEFS)
 
 $(PNR_OUT)/status/%:
 	@mkdir -p $(PNR_OUT)/logs
@@ -180,7 +200,7 @@ $(PNR_OUT)/status/%:
 .PRECIOUS: $(PNR_OUT)/%/synth/done
 $(PNR_OUT)/%/synth/done: $(PNR_SOURCES)
 	@rm -f $@
-	@$(call SYNTH_RUN,$(CFG_FILES),$*,$(PNR_SDC),$(PNR_OUT)/$*/synth,$(PNR_OUT)/$*/synth/stages,$(if $(filter $(CFG_TOP),$*),$(CFG_UNITS)))
+	@$(call SYNTH_RUN,$(CFG_FILES),$*,$(PNR_SDC),$(PNR_OUT)/$*/synth,$(PNR_OUT)/$*/synth/stages,$(if $(filter $(CFG_TOP),$*),$(CFG_UNITS)),$(if $(filter $(CFG_TOP),$*),,$(CFG_PARAMS)))
 	@touch $@
 
 # Take the units of CFG_OWN into the block's netlist from their own runs
@@ -215,7 +235,7 @@ pnr-%: $(PNR_OUT)/%/synth/done $(PNR_MACRO_LEFS)
 	if [ "$*" = $(CFG_TOP) ]; then \
 		$(call EQUIV_NETLISTS_RUN,$(PNR_BLOCK),$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \
 	else \
-		$(call EQUIV_RUN,$(CFG_FILES),$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/synth/stages,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET)) || failed=1; \
+		$(call EQUIV_RUN,$(CFG_FILES),$*,$(call PNR_RESULTS,$(PNR_OUT)/$*/flow,$*)/6_final.v,$(PNR_OUT)/$*/synth/stages,$(PNR_OUT)/$*/equiv,$(PNR_EQUIV_BUDGET),$(CFG_PARAMS)) || failed=1; \
 	fi; \
 	exit $$failed
 
@@ -227,18 +247,20 @@ pnr-rtl-$(CFG_TOP): $(PNR_OUT)/$(CFG_TOP)/block/done
 		$(call EQUIV_UNIT_RUN,$(CFG_FILES),$(if $(filter q,$(BUILD_CFG)),$(CFG_TOP)),$$unit,$(PNR_BLOCK),$(PNR_OUT)/$(CFG_TOP)/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$$unit,$(PNR_EQUIV_BUDGET)) || failed=1; \
 	done; \
 	for unit in $(CFG_OWN); do \
-		$(call EQUIV_RUN,$(CFG_FILES),$$unit,$(PNR_OUT)/$$unit/synth/$$unit.v,$(PNR_OUT)/$$unit/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$$unit,$(PNR_EQUIV_BUDGET)) || failed=1; \
+		$(call EQUIV_RUN,$(CFG_FILES),$$unit,$(PNR_OUT)/$$unit/synth/$$unit.v,$(PNR_OUT)/$$unit/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$$unit,$(PNR_EQUIV_BUDGET),$(CFG_PARAMS)) || failed=1; \
 	done; \
 	$(call EQUIV_PARTS_RUN,$(CFG_FILES),$(CFG_TOP),$(CFG_UNITS),$(PNR_BLOCK),$(PNR_OUT)/$(CFG_TOP)/synth/stages,$(PNR_OUT)/$(CFG_TOP)/rtl/$(CFG_TOP),$(PNR_EQUIV_BUDGET)) || failed=1; \
 	exit $$failed
 
-# Run the smoke test on the block's synthesized netlist
+# Run one top-level test on the block's synthesized netlist
+PNR_SMOKE_TEST := $(word 1,$(CFG_SMOKE))
+PNR_SMOKE_SEED := $(word 2,$(CFG_SMOKE))
 pnr-gate-smoke: $(PNR_OUT)/$(CFG_TOP)/block/done
-	@$(call GATE_SIM_RUN,dv/gate/files.f,$(PNR_BLOCK),tb_ion_top,1,$(PNR_OUT)/gate-smoke,+test=smoke +seed=1 +out=$(abspath $(PNR_OUT))/gate-smoke)
+	@$(call GATE_SIM_RUN,$(CFG_GATE),$(PNR_BLOCK),tb_ion_top,$(PNR_SMOKE_SEED),$(PNR_OUT)/gate-smoke,+test=$(PNR_SMOKE_TEST) +seed=$(PNR_SMOKE_SEED) +out=$(abspath $(PNR_OUT))/gate-smoke)
 
 # Reset the block's synthesized netlist from unknown state
 pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
-	@$(call GATE_SIM_RUN,dv/gate/reset.f,$(PNR_BLOCK),tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
+	@$(call GATE_SIM_RUN,$(CFG_RESET),$(PNR_BLOCK),tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
 # Run every mutant of the three tables against its unit's own test
 mutants: venv
