@@ -28,6 +28,10 @@ def read_json(path, keys):
     missing = [key for key in keys if key not in metrics]
     if missing:
         raise ReportError(f"{path} lacks {', '.join(missing)}")
+    unread = [key for key in keys
+              if isinstance(metrics[key], bool) or not isinstance(metrics[key], (int, float))]
+    if unread:
+        raise ReportError(f"{path} gives no number for {', '.join(unread)}")
     return metrics
 
 
@@ -73,7 +77,9 @@ def count_drc(path):
     for number, line in enumerate(read_text(path).splitlines(), 1):
         if line.startswith("violation type:"):
             count += 1
-        elif line.strip() and not line.startswith((" ", "\t")):
+        elif not line.strip():
+            continue
+        elif not line.startswith((" ", "\t")) or count == 0:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
     return count
 
@@ -132,21 +138,21 @@ def check(work, top):
             print(f"  {corner}: setup slack {slacks[(corner, 'setup')]:.1f} ps, "
                   f"hold slack {slacks[(corner, 'hold')]:.1f} ps")
         print(f"  nets {nets}, unrouted {unrouted}")
-    if route is not None:
-        print(f"  router DRC violations {drc_report} in the report, {drc_log} in the log, "
-              f"{route['detailedroute__route__drc_errors']} in the metrics")
-    elif drc_log is not None:
-        print(f"  router DRC violations {drc_log} in the log")
+    if (drc_report, drc_log, route) != (None, None, None):
+        figures = [(drc_report, "the report"), (drc_log, "the log"),
+                   (route and route["detailedroute__route__drc_errors"], "the metrics")]
+        print("  router DRC violations " +
+              ", ".join(f"{count} in {source}" for count, source in figures if count is not None))
 
     # Give the estimate of the last step reached where sign-off figures are missing
     if signoff is None:
         for stage, step in (("globalroute", "5_1_grt"), ("cts", "4_1_cts")):
             path = logs / f"{step}.json"
             if path.is_file():
-                metrics = json.loads(path.read_text())
-                setup = metrics.get(f"{stage}__timing__setup__ws")
-                hold = metrics.get(f"{stage}__timing__hold__ws")
-                if setup is not None and hold is not None:
+                keys = [f"{stage}__timing__setup__ws", f"{stage}__timing__hold__ws"]
+                metrics = attempt(read_json, path, keys)
+                if metrics is not None:
+                    setup, hold = (metrics[key] for key in keys)
                     print(f"  estimate after {step} (not sign-off): worst setup slack "
                           f"{setup:.1f} ps, worst hold slack {hold:.1f} ps")
                     break
