@@ -146,17 +146,18 @@ synth:
 # synthesis runs, whose stages guide their proofs. In the block's own netlist
 # the proof of ion_merge finds no partner for the registers that synthesis
 # joined and ends undecided, with no stages of its own to guide it.
-# PNR_JOBS steps run at a time, each step's output in its own log. Every
-# netlist that a step needs is made before the step starts, so that no two
-# steps synthesize the same design at once.
+# PNR_JOBS steps run at a time, each step's output in its own log, the
+# whole block's layout first because it takes longest. Every netlist that a
+# step needs is made before the step starts, so that no two steps synthesize
+# the same design at once.
 PNR_DESIGNS ?= $(CFG_TOP) $(CFG_LAYOUTS)
 PNR_OUT     := $(BUILD)/pnr$(CFG_OUT)
 PNR_SDC     := syn/ion_layout.sdc
 PNR_JOBS    ?= 2
 PNR_EQUIV_BUDGET ?= 3600
 PNR_GATE    := pnr-gate-smoke pnr-gate-reset
-PNR_STEPS   := $(PNR_GATE) $(if $(filter $(CFG_TOP),$(PNR_DESIGNS)),pnr-rtl-$(CFG_TOP)) \
-	$(addprefix pnr-,$(PNR_DESIGNS))
+PNR_STEPS   := $(addprefix pnr-,$(PNR_DESIGNS)) \
+	$(if $(filter $(CFG_TOP),$(PNR_DESIGNS)),pnr-rtl-$(CFG_TOP)) $(PNR_GATE)
 PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC) tools/synth.tcl
 PNR_BLOCK   := $(PNR_OUT)/$(CFG_TOP)/block/$(CFG_TOP).v
 
