@@ -180,12 +180,11 @@ pnr:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Build each netlist and the macro abstracts once, before the steps that read them start
+# Build each netlist once, before the steps that read it start
 $(addprefix $(PNR_OUT)/status/,$(PNR_GATE) pnr-rtl-$(CFG_TOP) pnr-$(CFG_TOP)): \
 	$(PNR_OUT)/$(CFG_TOP)/block/done
 $(addprefix $(PNR_OUT)/status/pnr-,$(filter-out $(CFG_TOP),$(PNR_DESIGNS))): \
 	$(PNR_OUT)/status/pnr-%: $(PNR_OUT)/%/synth/done
-$(addprefix $(PNR_OUT)/status/pnr-,$(PNR_DESIGNS)): $(PNR_MACRO_LEFS)
 
 $(PNR_OUT)/status/%:
 	@mkdir -p $(PNR_OUT)/logs
@@ -223,6 +222,9 @@ PNR_MACRO_LEFS := $(foreach macro,$(PNR_MACROS),$(abspath $(PNR_OUT))/platform/$
 
 $(abspath $(PNR_OUT))/platform/%.lef: syn/regfile_lef.py
 	$(PYTHON3) syn/regfile_lef.py $(FLOW_HOME)/platforms/asap7/lef/$*.lef $@
+
+# Copy them once, before any layout starts
+$(addprefix $(PNR_OUT)/status/pnr-,$(PNR_DESIGNS)): $(PNR_MACRO_LEFS)
 
 # Lay out one design, check the flow's reports and prove the routed netlist,
 # for the whole block against the netlist that was laid out
