@@ -146,10 +146,9 @@ synth:
 # synthesis runs, whose stages guide their proofs. In the block's own netlist
 # the proof of ion_merge finds no partner for the registers that synthesis
 # joined and ends undecided, with no stages of its own to guide it.
-# PNR_JOBS steps run at a time, each step's output in its own log, the
-# whole block's layout first because it takes longest. Every netlist that a
-# step needs is made before the step starts, so that no two steps synthesize
-# the same design at once.
+# PNR_JOBS steps run at a time, each step's output in its own log. Every
+# netlist that a step needs is made before the step starts, so that no two
+# steps synthesize the same design at once.
 PNR_DESIGNS ?= $(CFG_TOP) $(CFG_LAYOUTS)
 PNR_OUT     := $(BUILD)/pnr$(CFG_OUT)
 PNR_SDC     := syn/ion_layout.sdc
@@ -183,8 +182,12 @@ pnr:
 # Build each netlist once, before the steps that read it start
 $(addprefix $(PNR_OUT)/status/,$(PNR_GATE) pnr-rtl-$(CFG_TOP) pnr-$(CFG_TOP)): \
 	$(PNR_OUT)/$(CFG_TOP)/block/done
+
+# Start the units' layouts after the block's netlist, so that the block's
+# layout, which takes longest, is the first to start
 $(addprefix $(PNR_OUT)/status/pnr-,$(filter-out $(CFG_TOP),$(PNR_DESIGNS))): \
-	$(PNR_OUT)/status/pnr-%: $(PNR_OUT)/%/synth/done
+	$(PNR_OUT)/status/pnr-%: $(PNR_OUT)/%/synth/done \
+	$(if $(filter $(CFG_TOP),$(PNR_DESIGNS)),| $(PNR_OUT)/$(CFG_TOP)/block/done)
 
 $(PNR_OUT)/status/%:
 	@mkdir -p $(PNR_OUT)/logs
