@@ -110,7 +110,7 @@ outside CI:
 | --- | --- |
 | `make model` | runs the Murphi models with rumur |
 | `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build |
-| `make pnr` | for the build that `BUILD_CFG` picks, synthesizes the whole block with its units kept apart, places and routes it and (in build S) each unit at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and in build S runs the smoke test and a reset from unknown state on the block's synthesized netlist |
+| `make pnr` | for the build that `BUILD_CFG` picks, synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S |
 
 The random traffic test runs longer with
 `make top-traffic-1 TRAFFIC_ARGS="+traffic_cycles=600000 +max_cycles=3000000"`.
@@ -174,6 +174,15 @@ Each figure below was measured by the make target named with it, on an
 | Layout of `ion_rob` at full size, WC and BC corners | 24,399 cells and 20 register-file macros, 8,214 µm² of cells at 50.7% utilization; setup slack 128.8 ps (WC) and 330.8 ps (BC), hold slack 64.3 ps (WC) and 16.7 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (5 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_rob`) |
 | Layout of `ion_memport` at full size, WC and BC corners | 10,571 cells and no macro, 1,137 µm² of cells at 67.9% utilization; setup slack 348.9 ps (WC) and 411.6 ps (BC), hold slack 31.2 ps (WC) and 10.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (2 s) | no negative slack, no DRC violation, equivalent | `make pnr` on build S before the build Q units were integrated (`pnr-ion_memport`) |
 | The block's netlist in the simulator | `top-smoke` passes (206 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` on build S before the build Q units were integrated (`pnr-gate-smoke`, `pnr-gate-reset`) |
+| Layout of the whole build Q block at full size, WC and BC corners, after 50 ps of setup and 10 ps of hold uncertainty | 751,811 cells and 67 register-file macros, 115,966 µm² of cells at 47.3% utilization; setup slack 72.8 ps (WC) and 608.0 ps (BC), hold slack 25.6 ps (WC) and 3.1 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the netlist that was laid out (52 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_top_q`) |
+| Layout of `ion_dequant` at full size, WC and BC corners | 80,300 cells and no macro, 10,580 µm² of cells at 48.9% utilization; setup slack 169.2 ps (WC) and 628.0 ps (BC), hold slack 36.2 ps (WC) and 8.4 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (194 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_dequant`) |
+| Layout of `ion_accum` of build Q at full size, WC and BC corners | 255,218 cells and 32 register-file macros, 40,930 µm² of cells at 48.3% utilization; setup slack -12.8 ps (WC) and 561.2 ps (BC), hold slack 15.4 ps (WC) and 5.5 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (169 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_accum`), fails (see the known issues) |
+| Layout of `ion_stream` of build Q at full size, WC and BC corners | 81,341 cells and no macro, 11,047 µm² of cells at 51.1% utilization; setup slack 86.9 ps (WC) and 608.8 ps (BC), hold slack 60.9 ps (WC) and 22.1 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (36 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_stream`) |
+| Layout of `ion_rob` of build Q at full size, WC and BC corners | 23,801 cells and 20 register-file macros, 8,297 µm² of cells at 49.7% utilization; setup slack 85.6 ps (WC) and 293.4 ps (BC), hold slack 64.4 ps (WC) and 8.2 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (11 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_rob`) |
+| Layout of `ion_ctrl` of build Q at full size, WC and BC corners | 69,773 cells and no macro, 9,604 µm² of cells at 54.3% utilization; setup slack 168.9 ps (WC) and 679.7 ps (BC), hold slack 65.9 ps (WC) and 24.6 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (114 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_ctrl`) |
+| Layout of `ion_vermgr` of build Q at full size, WC and BC corners | 25,158 cells and 3 register-file macros, 4,192 µm² of cells at 49.9% utilization; setup slack 57.4 ps (WC) and 263.6 ps (BC), hold slack 65.0 ps (WC) and 23.9 ps (BC); every net routed, no router DRC violation; the routed netlist is equivalent to the RTL (18 s) | no negative slack, no DRC violation, equivalent | `make pnr BUILD_CFG=q` (`pnr-ion_vermgr`) |
+| The build Q block's netlist against the RTL, unit by unit | `ion_merge` (from its own synthesis run) 116 s, `ion_accum` 95 s, `ion_stream` 49 s, `ion_dequant` 43 s, `ion_ctrl` 32 s, `ion_vermgr` 13 s, `ion_rob` 11 s, `ion_memport` 6 s, and the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr BUILD_CFG=q` (`pnr-rtl-ion_top_q`) |
+| The build Q block's netlist in the simulator | `q8_mixed` (bf16 and Q8 jobs back to back on one ring and across rings, seed 131) passes (27,352 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr BUILD_CFG=q` (`pnr-gate-smoke`, `pnr-gate-reset`) |
 | Murphi models, states explored | versions 7,999,656, read tracker 3,183,232, read tracker with Q8 rows 2,925,024, no error or deadlock | no error | `make model` |
 
 The layout and proof rows above were measured by `make pnr` on the build S
@@ -191,11 +200,17 @@ synthesis keeps apart, is proved equal to the RTL unit by unit. `ion_merge`
 enters the block's netlist from its own synthesis run, because its proof
 inside the block's own synthesis ended undecided three times (after 1,991 s,
 3,052 s and 3,098 s), so that unit is built to the SDC's port budgets and is
-not optimized across its boundary. The
+not optimized across its boundary. Build Q takes `ion_merge` the same way. The
 layouts use copies of the register-file abstracts whose M4 rails and
 obstruction are moved back from the pin column (`syn/regfile_lef.py`), because
 the platform's abstracts leave no room for the router to reach the pins. The
 macros are placeholders, so this changes no real layout.
+
+The build Q rows were measured by `make pnr BUILD_CFG=q` with `PNR_JOBS=2`
+and `PNR_CORES=4` on the sources to which the build Q layout was added. Each
+unit of build Q laid out alone is synthesized and proved with the
+configuration of build Q (`Cfg = ion_pkg::IonCfgQ`) rather than its
+default, which is that of build S.
 
 ## Known issues
 
@@ -212,9 +227,9 @@ macros are placeholders, so this changes no real layout.
   change gave a layout estimate met with 93 ps to spare and an ideal-clock
   worst of -73.7 ps. The synthesis tool spends the time that the RTL frees on
   area, so the failing paths move between runs when the RTL changes.
-- No layout of the final sources is listed: the build S layout and its
-  proofs above were made just before the build Q units were integrated, and
-  build Q has not been laid out. The thinnest margins of that build S layout,
+- No build S layout of the final sources is listed: the build S layout and
+  its proofs above were made just before the build Q units were integrated.
+  The thinnest margins of that build S layout,
   after 50 ps of setup and 10 ps of hold uncertainty, are 36.7 ps of setup
   slack at WC (`ion_accum`) and 1.8 ps of hold slack at BC (`ion_merge`).
 - The gate-level smoke test runs on the block's synthesized netlist with no
@@ -250,9 +265,15 @@ macros are placeholders, so this changes no real layout.
   (a `STAGE_DIM` write without its second byte, and refused rebases of an
   enabled ring's upper addresses), because the tests that make them run on
   build S only.
-- Build Q is synthesized at full size but not laid out: no place-and-route,
-  equivalence or gate-level run of build Q has been made yet, although
-  `make pnr BUILD_CFG=q` is set up for it. `make synth BUILD_CFG=q` meets
+- `make pnr BUILD_CFG=q` passes 9 of its 10 steps in 54 minutes and fails
+  on `ion_accum` laid out alone: its slow
+  corner misses the recovery check of the merge bank select
+  (`merge_bank_q`) by 12.8 ps. The path starts at the `rst_n` port, whose
+  input budget is 608.7 ps, and runs through 42 buffers, 36 of which the
+  hold repair put on the reset net for the removal check at the fast corner,
+  reaching the register at 2,142.3 ps against 2,129.4 ps required. The whole
+  block, which holds the same unit, meets both corners.
+- `make synth BUILD_CFG=q` meets
   1,739 ps by the tool's layout estimate with 45 ps to spare, but with ideal
   clocks and no repair it is 255.9 ps short, mostly in the binary32 by bf16
   multipliers of the dequantizer and the accumulator lanes: the dequantizer's
