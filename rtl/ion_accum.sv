@@ -34,11 +34,11 @@ module ion_accum
   localparam int unsigned BagCountWidth = $clog2(BagQueueDepth + 1);
 
   // Stage numbers, counted from the input register
-  // The build Q product takes a cycle more than the bf16 one, so the bank read
-  // moves a cycle later to meet it at the operand register.
+  // The bank read is placed to meet the product at the operand register, so
+  // it follows the multiplier's latency, which is longer in build Q.
   localparam int unsigned FirstStage = 1;
   localparam int unsigned ProductLatency = Cfg.quant ? WideMulLatency : MulLatency;
-  localparam int unsigned ReadStage = Cfg.quant ? 2 : 1;
+  localparam int unsigned ReadStage = ProductLatency - RamReadLatency;
   localparam int unsigned OperandStage = ReadStage + RamReadLatency;
   localparam int unsigned WriteStage = OperandStage + 1 + KahanAdds * AddLatency;
   localparam int unsigned ReadToWrite = WriteStage - ReadStage;
@@ -420,8 +420,8 @@ module ion_accum
     $error("ion_accum: configuration does not match the port widths");
   end
 
-  if (ProductLatency != OperandStage) begin : gen_product_check
-    $error("ion_accum: product and stored pair arrive in different stages");
+  if (ProductLatency < FirstStage + RamReadLatency) begin : gen_product_check
+    $error("ion_accum: product arrives before the stored pair can be read");
   end
 
   if (ReadToWrite >= RevisitBeats) begin : gen_distance_check

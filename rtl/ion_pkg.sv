@@ -105,7 +105,7 @@ package ion_pkg;
   // Fixed latencies of the shared leaves
   localparam int unsigned AddLatency = 3;
   localparam int unsigned MulLatency = 2;
-  localparam int unsigned WideMulLatency = 3;
+  localparam int unsigned WideMulLatency = 4;
   localparam int unsigned RamReadLatency = 1;
 
   // AXI identifiers

@@ -96,6 +96,23 @@ module ion_fp32_bf16_mul
     scale_t    scale;
   } row_stage_t;
 
+  // Whole product, the place of its leading one and the exponent choices
+  typedef struct packed {
+    logic             is_nan;
+    logic             is_inf;
+    logic             is_zero;
+    logic             sign;
+    product_t         product;
+    logic             carry;
+    zero_sum_t        zeros;
+    scale_t           scale;
+    exp_t [2:0]       exp_choice;
+    logic [2:0]       over_choice;
+    logic [1:0]       under_choice;
+    exp_calc_t [1:0]  rem_exp_choice;
+    rem_shift_t [1:0] rem_shift_choice;
+  } sum_stage_t;
+
   // Normalized product and its rounding decisions
   typedef struct packed {
     logic       is_nan;
@@ -103,16 +120,15 @@ module ion_fp32_bf16_mul
     logic       is_zero;
     logic       sign;
     sig_t       upper;
-    low_t       low;
     logic       round_up;
     exp_t       result_exp;
-    exp_t       result_exp_up;
     logic       overflow;
-    logic       overflow_up;
     logic       underflow;
     frac_t      scaled_frac;
     logic       sub_round_up;
     logic       sub_inexact;
+    low_t       rem_count;
+    rem_zero_t  rem_zeros;
     exp_calc_t  rem_exponent;
     rem_shift_t rem_shift;
   } norm_stage_t;
@@ -339,11 +355,20 @@ module ion_fp32_bf16_mul
   assign high_total = prefix_add(row_q.sum_high, row_q.carry_high, row_q.split_carry);
   assign product    = {high_total[HighWidth-1:0], row_q.low_sum};
 
+  // Find the place of the leading one
+  // Shifted left by the operands' leading zeros, the product has its leading
+  // one at the top bit or the bit below, so one bit of it decides.
+  zero_sum_t lead_index;
+  logic      carry;
+
+  assign lead_index = zero_sum_t'(ProductWidth - 1) - row_q.zeros;
+  assign carry      = product[lead_index];
+
   // Form the exponents for either place of the leading one
-  // Each result is formed for both values of the normalization carry, and for
-  // a rounding carry of the next stage, beside the add, so that the carry
-  // only selects. The bias and offsets are folded into constants, so that each
-  // result is one subtraction or one comparison from the exponent sum.
+  // Each result is formed for both places, and for a rounding carry, so that
+  // the later stages only select. The bias and offsets are folded into
+  // constants, so that each result is one subtraction or one comparison from
+  // the exponent sum.
   exp_calc_t  exp_base;
   exp_t       exp_candidate      [3];
   exp_calc_t  rem_exp_candidate  [2];
@@ -364,23 +389,77 @@ module ion_fp32_bf16_mul
     assign rem_shift_candidate[step] = clamp_rem_shift(exp_base - exp_calc_t'(Bias + 1 - step));
   end
 
+  // Collect the second stage
+  sum_stage_t sum_next;
+
+  always_comb begin
+    sum_next.is_nan  = row_q.is_nan;
+    sum_next.is_inf  = row_q.is_inf;
+    sum_next.is_zero = row_q.is_zero;
+    sum_next.sign    = row_q.sign;
+    sum_next.product = product;
+    sum_next.carry   = carry;
+    sum_next.zeros   = row_q.zeros;
+    sum_next.scale   = row_q.scale;
+    for (int step = 0; step < 3; step++) begin
+      sum_next.exp_choice[step]  = exp_candidate[step];
+      sum_next.over_choice[step] = over_candidate[step];
+    end
+    for (int step = 0; step < 2; step++) begin
+      sum_next.under_choice[step]     = under_candidate[step];
+      sum_next.rem_exp_choice[step]   = rem_exp_candidate[step];
+      sum_next.rem_shift_choice[step] = rem_shift_candidate[step];
+    end
+  end
+
+  // Register the whole product
+  logic       sum_valid;
+  sum_stage_t sum_q;
+  side_t      sum_side;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= row_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_q    <= sum_next;
+    sum_side <= row_side;
+  end
+
   // Normalize the exact product so that its leading one is the top bit
   product_t shifted;
-  logic     carry;
   product_t normalized;
 
-  assign shifted    = product << row_q.zeros;
-  assign carry      = shifted[ProductWidth-1];
-  assign normalized = carry ? shifted : {shifted[ProductWidth-2:0], 1'b0};
+  assign shifted    = sum_q.product << sum_q.zeros;
+  assign normalized = sum_q.carry ? shifted : {shifted[ProductWidth-2:0], 1'b0};
 
   // Decide the rounding of a normal product
+  // A carry out of the increment leaves a zero fraction one binade up. It is
+  // taken here from the all-ones significand rather than from the increment.
   sig_t upper;
   low_t low;
   logic round_up;
+  logic round_carry;
 
-  assign upper    = normalized[ProductWidth-1-:SigWidth];
-  assign low      = normalized[LowWidth-1:0];
-  assign round_up = low[LowWidth-1] && ((|low[LowWidth-2:0]) || upper[0]);
+  assign upper       = normalized[ProductWidth-1-:SigWidth];
+  assign low         = normalized[LowWidth-1:0];
+  assign round_up    = low[LowWidth-1] && ((|low[LowWidth-2:0]) || upper[0]);
+  assign round_carry = round_up && (&upper);
+
+  // Select the exponent for the place of the leading one, then for the carry
+  exp_t exp_near;
+  exp_t exp_up;
+  logic over_near;
+  logic over_up;
+
+  assign exp_near  = sum_q.carry ? sum_q.exp_choice[1] : sum_q.exp_choice[0];
+  assign exp_up    = sum_q.carry ? sum_q.exp_choice[2] : sum_q.exp_choice[1];
+  assign over_near = sum_q.carry ? sum_q.over_choice[1] : sum_q.over_choice[0];
+  assign over_up   = sum_q.carry ? sum_q.over_choice[2] : sum_q.over_choice[1];
 
   // Scale a subnormal product and decide its rounding
   scaled_t scaled;
@@ -388,32 +467,57 @@ module ion_fp32_bf16_mul
   logic    sub_round_bit;
   logic    sub_sticky_bit;
 
-  assign scaled         = scaled_t'(product) << row_q.scale;
+  assign scaled         = scaled_t'(sum_q.product) << sum_q.scale;
   assign scaled_frac    = scaled[ScaleFraction+:FracWidth];
   assign sub_round_bit  = scaled[ScaleFraction-1];
   assign sub_sticky_bit = |scaled[ScaleFraction-2:0];
 
-  // Collect the second stage
+  // Count the product bits that rounding dropped or added
+  // Rounding up adds 256 - low units, at most 128, so the count fits the
+  // width of the low bits.
+  low_t      count_down;
+  low_t      count_up;
+  rem_zero_t zeros_down;
+  rem_zero_t zeros_up;
+
+  assign count_down = low;
+  assign count_up   = -low;
+
+  // Count leading zeros of both counts, for the rounding to select
+  // A remainder count of 128 is the only one with its top bit set.
+  always_comb begin
+    zeros_down = rem_zero_t'(LowWidth - 1);
+    zeros_up   = rem_zero_t'(LowWidth - 1);
+    for (int bit_index = 0; bit_index < LowWidth; bit_index++) begin
+      if (count_down[bit_index]) begin
+        zeros_down = rem_zero_t'(LowWidth - 1 - bit_index);
+      end
+      if (count_up[bit_index]) begin
+        zeros_up = rem_zero_t'(LowWidth - 1 - bit_index);
+      end
+    end
+  end
+
+  // Collect the third stage
   norm_stage_t norm_next;
 
   always_comb begin
-    norm_next.is_nan        = row_q.is_nan;
-    norm_next.is_inf        = row_q.is_inf;
-    norm_next.is_zero       = row_q.is_zero;
-    norm_next.sign          = row_q.sign;
-    norm_next.upper         = upper;
-    norm_next.low           = low;
-    norm_next.round_up      = round_up;
-    norm_next.result_exp    = carry ? exp_candidate[1] : exp_candidate[0];
-    norm_next.result_exp_up = carry ? exp_candidate[2] : exp_candidate[1];
-    norm_next.overflow      = carry ? over_candidate[1] : over_candidate[0];
-    norm_next.overflow_up   = carry ? over_candidate[2] : over_candidate[1];
-    norm_next.underflow     = carry ? under_candidate[1] : under_candidate[0];
-    norm_next.scaled_frac   = scaled_frac;
-    norm_next.sub_round_up  = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
-    norm_next.sub_inexact   = sub_round_bit || sub_sticky_bit;
-    norm_next.rem_exponent  = carry ? rem_exp_candidate[1] : rem_exp_candidate[0];
-    norm_next.rem_shift     = carry ? rem_shift_candidate[1] : rem_shift_candidate[0];
+    norm_next.is_nan       = sum_q.is_nan;
+    norm_next.is_inf       = sum_q.is_inf;
+    norm_next.is_zero      = sum_q.is_zero;
+    norm_next.sign         = sum_q.sign;
+    norm_next.upper        = upper;
+    norm_next.round_up     = round_up;
+    norm_next.result_exp   = round_carry ? exp_up : exp_near;
+    norm_next.overflow     = round_carry ? over_up : over_near;
+    norm_next.underflow    = sum_q.under_choice[sum_q.carry];
+    norm_next.scaled_frac  = scaled_frac;
+    norm_next.sub_round_up = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
+    norm_next.sub_inexact  = sub_round_bit || sub_sticky_bit;
+    norm_next.rem_count    = round_up ? count_up : count_down;
+    norm_next.rem_zeros    = round_up ? zeros_up : zeros_down;
+    norm_next.rem_exponent = sum_q.rem_exp_choice[sum_q.carry];
+    norm_next.rem_shift    = sum_q.rem_shift_choice[sum_q.carry];
   end
 
   // Register the normalized product
@@ -428,31 +532,23 @@ module ion_fp32_bf16_mul
     if (!rst_n) begin
       norm_valid <= 1'b0;
     end else begin
-      norm_valid <= row_valid;
+      norm_valid <= sum_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     norm_q    <= norm_next;
-    norm_side <= row_side;
+    norm_side <= sum_side;
   end
 
   // Round a normal product
-  // A carry out of the increment leaves a zero fraction one binade up, and it
-  // is taken from the all-ones significand rather than from the increment.
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [SigWidth:0] upper_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               round_carry;
-  exp_t               normal_exp;
   frac_t              normal_frac;
-  logic               overflow;
 
   assign upper_next  = increment(norm_q.upper, norm_q.round_up);
-  assign round_carry = norm_q.round_up && (&norm_q.upper);
-  assign normal_exp  = round_carry ? norm_q.result_exp_up : norm_q.result_exp;
   assign normal_frac = upper_next[FracWidth-1:0];
-  assign overflow    = round_carry ? norm_q.overflow_up : norm_q.overflow;
 
   // Round a subnormal product
   // The sum of the rounded fraction and its increment may carry into bit 23,
@@ -477,10 +573,10 @@ module ion_fp32_bf16_mul
       result = {norm_q.sign, 31'd0};
     end else if (norm_q.underflow) begin
       result = {norm_q.sign, 7'd0, subnormal_value};
-    end else if (overflow) begin
+    end else if (norm_q.overflow) begin
       result = {norm_q.sign, ExpMax, frac_t'(0)};
     end else begin
-      result = {norm_q.sign, normal_exp, normal_frac};
+      result = {norm_q.sign, norm_q.result_exp, normal_frac};
     end
   end
 
@@ -500,38 +596,13 @@ module ion_fp32_bf16_mul
 
   // Remainder of the rounded product
   if (Remainder) begin : gen_remainder
-    // Count the product bits that rounding dropped or added
-    // Rounding up adds 256 - low units, at most 128, so the count fits the
-    // width of the low bits.
-    low_t      count_down;
-    low_t      count_up;
     low_t      count;
     logic      rem_sign;
-    rem_zero_t zeros_down;
-    rem_zero_t zeros_up;
     rem_zero_t count_zeros;
 
-    assign count_down = norm_q.low;
-    assign count_up   = -norm_q.low;
-    assign count      = norm_q.round_up ? count_up : count_down;
-    assign rem_sign   = norm_q.sign ^ norm_q.round_up;
-
-    // Count leading zeros of both counts, for the rounding to select
-    // A remainder count of 128 is the only one with its top bit set.
-    always_comb begin
-      zeros_down = rem_zero_t'(LowWidth - 1);
-      zeros_up   = rem_zero_t'(LowWidth - 1);
-      for (int bit_index = 0; bit_index < LowWidth; bit_index++) begin
-        if (count_down[bit_index]) begin
-          zeros_down = rem_zero_t'(LowWidth - 1 - bit_index);
-        end
-        if (count_up[bit_index]) begin
-          zeros_up = rem_zero_t'(LowWidth - 1 - bit_index);
-        end
-      end
-    end
-
-    assign count_zeros = norm_q.round_up ? zeros_up : zeros_down;
+    assign count       = norm_q.rem_count;
+    assign count_zeros = norm_q.rem_zeros;
+    assign rem_sign    = norm_q.sign ^ norm_q.round_up;
 
     // Normalize a normal remainder
     // The leading one of the normalized count is implied.
@@ -546,23 +617,23 @@ module ion_fp32_bf16_mul
     assign rem_underflow = (norm_q.rem_exponent <= exp_calc_t'(count_zeros));
 
     // Scale and round a subnormal remainder
-    rem_span_t              rem_scaled;
-    frac_t                  rem_frac;
-    logic                   rem_round_bit;
-    logic                   rem_sticky_bit;
-    logic                   rem_round_up;
-    frac_t                  rem_subnormal;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic      [SigWidth:0] rem_sum;
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Rounding happens only where the shift is below eight, so the count was
+    // moved right and the rounded value stays within the low eight bits.
+    rem_span_t rem_scaled;
+    frac_t     rem_frac;
+    logic      rem_round_bit;
+    logic      rem_sticky_bit;
+    logic      rem_round_up;
+    low_t      rem_low_sum;
+    frac_t     rem_subnormal;
 
     assign rem_scaled = rem_span_t'(count) << norm_q.rem_shift;
     assign rem_frac = rem_scaled[LowWidth+:FracWidth];
     assign rem_round_bit = rem_scaled[LowWidth-1];
     assign rem_sticky_bit = |rem_scaled[LowWidth-2:0];
     assign rem_round_up = rem_round_bit && (rem_sticky_bit || rem_frac[0]);
-    assign rem_sum = increment({1'b0, rem_frac}, rem_round_up);
-    assign rem_subnormal = rem_sum[FracWidth-1:0];
+    assign rem_low_sum = rem_frac[LowWidth-1:0] + low_t'(rem_round_up);
+    assign rem_subnormal = {rem_frac[FracWidth-1:LowWidth], rem_low_sum};
 
     // Select the remainder
     logic [31:0] remainder;
@@ -575,7 +646,7 @@ module ion_fp32_bf16_mul
         remainder = '0;
       end else if (norm_q.underflow) begin
         remainder = {norm_q.sub_inexact && (norm_q.sign ^ norm_q.sub_round_up), 31'd0};
-      end else if (overflow || (count == '0)) begin
+      end else if (norm_q.overflow || (count == '0)) begin
         remainder = '0;
       end else if (rem_underflow) begin
         remainder = {rem_sign, exp_t'(0), rem_subnormal};
@@ -629,9 +700,9 @@ module ion_fp32_bf16_mul
   assert property (out_valid && (prod[30:23] == ExpMax) |-> rem == '0);
 
   ion_subnormal_round_within_frac :
-  assert property (row_valid && !$isunknown(
-      row_q
-  ) && norm_next.underflow && !row_q.is_zero |-> row_q.scale <= scale_t'(ScaleMax));
+  assert property (sum_valid && !$isunknown(
+      sum_q
+  ) && norm_next.underflow && !sum_q.is_zero |-> sum_q.scale <= scale_t'(ScaleMax));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
