@@ -122,7 +122,9 @@ module ion_fp32_bf16_mul
     sig_t       upper;
     logic       round_up;
     exp_t       result_exp;
+    exp_t       result_exp_up;
     logic       overflow;
+    logic       overflow_up;
     logic       underflow;
     frac_t      scaled_frac;
     logic       sub_round_up;
@@ -438,28 +440,13 @@ module ion_fp32_bf16_mul
   assign normalized = sum_q.carry ? shifted : {shifted[ProductWidth-2:0], 1'b0};
 
   // Decide the rounding of a normal product
-  // A carry out of the increment leaves a zero fraction one binade up. It is
-  // taken here from the all-ones significand rather than from the increment.
   sig_t upper;
   low_t low;
   logic round_up;
-  logic round_carry;
 
-  assign upper       = normalized[ProductWidth-1-:SigWidth];
-  assign low         = normalized[LowWidth-1:0];
-  assign round_up    = low[LowWidth-1] && ((|low[LowWidth-2:0]) || upper[0]);
-  assign round_carry = round_up && (&upper);
-
-  // Select the exponent for the place of the leading one, then for the carry
-  exp_t exp_near;
-  exp_t exp_up;
-  logic over_near;
-  logic over_up;
-
-  assign exp_near  = sum_q.carry ? sum_q.exp_choice[1] : sum_q.exp_choice[0];
-  assign exp_up    = sum_q.carry ? sum_q.exp_choice[2] : sum_q.exp_choice[1];
-  assign over_near = sum_q.carry ? sum_q.over_choice[1] : sum_q.over_choice[0];
-  assign over_up   = sum_q.carry ? sum_q.over_choice[2] : sum_q.over_choice[1];
+  assign upper    = normalized[ProductWidth-1-:SigWidth];
+  assign low      = normalized[LowWidth-1:0];
+  assign round_up = low[LowWidth-1] && ((|low[LowWidth-2:0]) || upper[0]);
 
   // Scale a subnormal product and decide its rounding
   scaled_t scaled;
@@ -502,22 +489,24 @@ module ion_fp32_bf16_mul
   norm_stage_t norm_next;
 
   always_comb begin
-    norm_next.is_nan       = sum_q.is_nan;
-    norm_next.is_inf       = sum_q.is_inf;
-    norm_next.is_zero      = sum_q.is_zero;
-    norm_next.sign         = sum_q.sign;
-    norm_next.upper        = upper;
-    norm_next.round_up     = round_up;
-    norm_next.result_exp   = round_carry ? exp_up : exp_near;
-    norm_next.overflow     = round_carry ? over_up : over_near;
-    norm_next.underflow    = sum_q.under_choice[sum_q.carry];
-    norm_next.scaled_frac  = scaled_frac;
-    norm_next.sub_round_up = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
-    norm_next.sub_inexact  = sub_round_bit || sub_sticky_bit;
-    norm_next.rem_count    = round_up ? count_up : count_down;
-    norm_next.rem_zeros    = round_up ? zeros_up : zeros_down;
-    norm_next.rem_exponent = sum_q.rem_exp_choice[sum_q.carry];
-    norm_next.rem_shift    = sum_q.rem_shift_choice[sum_q.carry];
+    norm_next.is_nan        = sum_q.is_nan;
+    norm_next.is_inf        = sum_q.is_inf;
+    norm_next.is_zero       = sum_q.is_zero;
+    norm_next.sign          = sum_q.sign;
+    norm_next.upper         = upper;
+    norm_next.round_up      = round_up;
+    norm_next.result_exp    = sum_q.carry ? sum_q.exp_choice[1] : sum_q.exp_choice[0];
+    norm_next.result_exp_up = sum_q.carry ? sum_q.exp_choice[2] : sum_q.exp_choice[1];
+    norm_next.overflow      = sum_q.carry ? sum_q.over_choice[1] : sum_q.over_choice[0];
+    norm_next.overflow_up   = sum_q.carry ? sum_q.over_choice[2] : sum_q.over_choice[1];
+    norm_next.underflow     = sum_q.under_choice[sum_q.carry];
+    norm_next.scaled_frac   = scaled_frac;
+    norm_next.sub_round_up  = sub_round_bit && (sub_sticky_bit || scaled_frac[0]);
+    norm_next.sub_inexact   = sub_round_bit || sub_sticky_bit;
+    norm_next.rem_count     = round_up ? count_up : count_down;
+    norm_next.rem_zeros     = round_up ? zeros_up : zeros_down;
+    norm_next.rem_exponent  = sum_q.rem_exp_choice[sum_q.carry];
+    norm_next.rem_shift     = sum_q.rem_shift_choice[sum_q.carry];
   end
 
   // Register the normalized product
@@ -542,13 +531,21 @@ module ion_fp32_bf16_mul
   end
 
   // Round a normal product
+  // A carry out of the increment leaves a zero fraction one binade up, and it
+  // is taken from the all-ones significand rather than from the increment.
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [SigWidth:0] upper_next;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               round_carry;
+  exp_t               normal_exp;
   frac_t              normal_frac;
+  logic               overflow;
 
   assign upper_next  = increment(norm_q.upper, norm_q.round_up);
+  assign round_carry = norm_q.round_up && (&norm_q.upper);
+  assign normal_exp  = round_carry ? norm_q.result_exp_up : norm_q.result_exp;
   assign normal_frac = upper_next[FracWidth-1:0];
+  assign overflow    = round_carry ? norm_q.overflow_up : norm_q.overflow;
 
   // Round a subnormal product
   // The sum of the rounded fraction and its increment may carry into bit 23,
@@ -573,10 +570,10 @@ module ion_fp32_bf16_mul
       result = {norm_q.sign, 31'd0};
     end else if (norm_q.underflow) begin
       result = {norm_q.sign, 7'd0, subnormal_value};
-    end else if (norm_q.overflow) begin
+    end else if (overflow) begin
       result = {norm_q.sign, ExpMax, frac_t'(0)};
     end else begin
-      result = {norm_q.sign, norm_q.result_exp, normal_frac};
+      result = {norm_q.sign, normal_exp, normal_frac};
     end
   end
 
@@ -646,7 +643,7 @@ module ion_fp32_bf16_mul
         remainder = '0;
       end else if (norm_q.underflow) begin
         remainder = {norm_q.sub_inexact && (norm_q.sign ^ norm_q.sub_round_up), 31'd0};
-      end else if (norm_q.overflow || (count == '0)) begin
+      end else if (overflow || (count == '0)) begin
         remainder = '0;
       end else if (rem_underflow) begin
         remainder = {rem_sign, exp_t'(0), rem_subnormal};
