@@ -160,7 +160,7 @@ Each figure below was measured by the make target named with it, on an
 | Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | missed by 12.0 ps by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -143.9 ps over 87 endpoints (see the known issues) | met | `make synth` |
 | Cells, flops, register-file tiles and area of build S after synthesis | 527,876 cells, 107,673 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 89,974 µm² | | `make synth` |
-| Synthesis of build Q at full size, same corner and constraints | met with 45 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -255.9 ps over 702 endpoints (see the known issues); 663,927 cells, 136,661 flops, the same 66 tiles as build S, 109,301 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Synthesis of build Q at full size, same corner and constraints | met with 91.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -62.7 ps over 152 endpoints (see the known issues); 680,336 cells, 141,572 flops, the same 66 tiles as build S, 111,582 µm², storage as planned | met | `make synth BUILD_CFG=q` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
@@ -253,14 +253,15 @@ macros are placeholders, so this changes no real layout.
 - Build Q is synthesized at full size but not laid out: no place-and-route,
   equivalence or gate-level run of build Q has been made yet, although
   `make pnr BUILD_CFG=q` is set up for it. `make synth BUILD_CFG=q` meets
-  1,739 ps by the tool's layout estimate with 45 ps to spare, but with ideal
-  clocks and no repair it is 255.9 ps short, mostly in the binary32 by bf16
-  multipliers of the dequantizer and the accumulator lanes: the dequantizer's
-  input queue read into a multiplier's partial products (-255.9 ps), a
-  multiplier's second stage (-205.6 ps in the dequantizer, -79.9 ps in the
-  accumulator lanes) and its third (-109.1 ps). The multiplier was split into
-  three stages for this, and two restructurings of it were tried and were
-  worse.
+  1,739 ps by the tool's layout estimate with 91.0 ps to spare, but with ideal
+  clocks and no repair 152 endpoints are below zero, worst -62.7 ps, from a
+  merge node's error sum into its compensation adder's alignment, then the
+  read tracker's prefetch pointer into a buffer tile's read address
+  (-58.9 ps), a dequantizer adder's last stage (-17.5 ps), the read tracker's
+  release slot (-9.4 ps) and the version manager's pick (-5.3 ps). The binary32
+  by bf16 multiplier takes four stages for this, and its thinnest margin is
+  6.4 ps, from the rounding decision into the remainder in the accumulator
+  lanes.
 - `top-traffic-q8-q` passes in the simulator, but its Verilator build in the
   coverage run fails the read order check: ring 7 job 3, which met an index
   read error, completed with `meta_read_err` as the model expects and issued
