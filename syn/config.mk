@@ -44,8 +44,12 @@ export CORE_MARGIN       = 6
 export PLACE_DENSITY    ?= 0.60
 
 # Repair
-# Every failing endpoint is repaired, not only the worst share.
+# Every failing endpoint is repaired, not only the worst share. Repair keeps
+# 20 ps of setup slack in hand, because detailed routing took up to 13 ps from
+# paths that it had left at zero, among them the reset net that hold repair
+# lengthens for the removal check at BC.
 export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN = 20
 
 # Hooks
 # The clock tree step starts timing the reset, and the final report adds the
