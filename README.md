@@ -140,7 +140,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 ## Measured results
 
 Each figure below was measured by the make target named with it, on an
-8-core machine, on the sources of this release.
+8-core machine, on the current sources.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -158,8 +158,8 @@ Each figure below was measured by the make target named with it, on an
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 99.1% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
 | Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
-| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | missed by 12.0 ps by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -143.9 ps over 87 endpoints (see the known issues) | met | `make synth` |
-| Cells, flops, register-file tiles and area of build S after synthesis | 527,876 cells, 107,673 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 89,974 µm² | | `make synth` |
+| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 47.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -49.2 ps over 44 endpoints (see the known issues) | met | `make synth` |
+| Cells, flops, register-file tiles and area of build S after synthesis | 529,354 cells, 108,125 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 90,195 µm² | | `make synth` |
 | Synthesis of build Q at full size, same corner and constraints | met with 91.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -62.7 ps over 152 endpoints (see the known issues); 680,336 cells, 141,572 flops, the same 66 tiles as build S, 111,582 µm², storage as planned | met | `make synth BUILD_CFG=q` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
@@ -214,24 +214,30 @@ default, which is that of build S.
 
 ## Known issues
 
-- `make synth` of build S fails on these sources: the synthesis tool's layout
-  estimate misses the clock by 12.0 ps, on the path from the accumulator's
-  input register into a lane's bf16 multiplier. With ideal clocks and no
-  repair, 87 endpoints are below zero, worst -143.9 ps, from the merge tree's
-  step register into a node's operands, then the version manager's drain
-  select (-101.5 ps), a merge node's alignment (-73.8 ps), the fetch count
-  (-38.6 ps) and the streamer's bag limit (-12.2 ps). The adder's alignment
-  stage was shortened (the raw exponent difference drives the shifters), which
-  took the accumulator lanes' adders, the worst paths of release 1.0 at
-  -58.2 ps, to 69 ps and more. Before the build Q units were integrated, that
-  change gave a layout estimate met with 93 ps to spare and an ideal-clock
-  worst of -73.7 ps. The synthesis tool spends the time that the RTL frees on
-  area, so the failing paths move between runs when the RTL changes.
-- No build S layout of the final sources is listed: the build S layout and
-  its proofs above were made just before the build Q units were integrated.
-  The thinnest margins of that build S layout,
-  after 50 ps of setup and 10 ps of hold uncertainty, are 36.7 ps of setup
-  slack at WC (`ion_accum`) and 1.8 ps of hold slack at BC (`ion_merge`).
+- `make synth` of build S meets the clock by the synthesis tool's layout
+  estimate, but with ideal clocks and no repair 44 endpoints are below zero,
+  worst -49.2 ps, from a merge node's error sum into its compensation adder's
+  alignment, then the fetch unit's completion address (-36.4 ps) and the
+  streamer's bag limit (-15.8 ps). The paths of the previous synthesis runs
+  were fixed in the RTL: each accumulator lane loads its own copy of the row
+  weight, the merge tree decodes its operand selects a cycle early and
+  compares magnitudes in a tree, the version manager encodes the drained
+  table from its one-hot pick, and the fetch unit limits each ring's read
+  before the ring select. Those copies are kept apart with `keep` attributes,
+  without which synthesis merges them again. The adder's alignment stage was
+  shortened earlier for the accumulator lanes, and the merge node path above
+  runs through that stage. The synthesis tool spends the time that the RTL
+  frees on area, so its failing paths move by up to some 50 ps between runs.
+- `make pnr` of build S fails on one step: `ion_merge` laid out alone is
+  2.0 ps short of hold at BC, on the path from a final adder's sum register
+  through one inverter into a result buffer tile's write data, whose
+  placeholder macro asks 50 ps of hold. Every other step of both builds
+  passes, the whole block of build S included, and the same unit laid out
+  on the build S sources before the build Q integration met hold with
+  1.8 ps. Hold repair works to zero slack, and routing then moves such paths
+  by a few ps. A hold margin for layout repair like the setup margin
+  (`HOLD_SLACK_MARGIN`) is the likely fix, but it has not been run through
+  `make pnr`. Until it passes, no release adding build Q is stated.
 - The gate-level smoke test runs on the block's synthesized netlist with no
   delays, not on a routed netlist. The equivalence proofs let unknown values of
   the reference match anything (`golden_x: dont_care`), because the reference
@@ -253,6 +259,12 @@ default, which is that of build S.
   not yet fetched, rebases and resizes are counted without being required to
   find work, and one seed is run. A retired region is flagged by
   the memory model, not overwritten.
+- The read order check of the traffic tests lets a job leave unread the rows
+  of a bag after an index past the row count or a failed row read, which the
+  specification does not allow, so it would miss an engine that skipped them.
+  It also places each read in the current job where it can, so a next job
+  whose first row has the same version and index as a row that the current
+  job left unread could be reported as a fault that is not one.
 - Coverage excludes a few function branches that end in `return`, which
   Verilator 5.052 never counts, two assertion bookkeeping branches, and the
   bf16 multiplier in build Q, which lists it but does not use it
@@ -265,14 +277,6 @@ default, which is that of build S.
   (a `STAGE_DIM` write without its second byte, and refused rebases of an
   enabled ring's upper addresses), because the tests that make them run on
   build S only.
-- `make pnr BUILD_CFG=q` passes 9 of its 10 steps in 54 minutes and fails
-  on `ion_accum` laid out alone: its slow
-  corner misses the recovery check of the merge bank select
-  (`merge_bank_q`) by 12.8 ps. The path starts at the `rst_n` port, whose
-  input budget is 608.7 ps, and runs through 42 buffers, 36 of which the
-  hold repair put on the reset net for the removal check at the fast corner,
-  reaching the register at 2,142.3 ps against 2,129.4 ps required. The whole
-  block, which holds the same unit, meets both corners.
 - `make synth BUILD_CFG=q` meets
   1,739 ps by the tool's layout estimate with 91.0 ps to spare, but with ideal
   clocks and no repair 152 endpoints are below zero, worst -62.7 ps, from a
