@@ -2,6 +2,7 @@
 """Layout sign-off check."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -160,7 +161,8 @@ def check(work, top):
     # Apply the sign-off rules
     if signoff is not None:
         for (corner, side), slack in sorted(slacks.items()):
-            if slack < 0:
+            # A slack that rounds to -0.0 is still negative
+            if math.copysign(1.0, slack) < 0:
                 failures.append(f"negative {side} slack {slack:.1f} ps at {corner}")
         if unrouted != 0:
             failures.append(f"{unrouted} nets without wires")
