@@ -293,6 +293,9 @@ changes no real layout.
   (a `STAGE_DIM` write without its second byte, and refused rebases of an
   enabled ring's upper addresses), because the tests that make them run on
   build S only.
+  It also misses the two branches of the binary32 by bf16 multiplier that
+  take a rounding carry out of an all-ones significand, which no build Q test
+  of the coverage run reaches.
 - `make synth BUILD_CFG=q` meets
   1,739 ps by the tool's layout estimate with 91.0 ps to spare, but with ideal
   clocks and no repair 152 endpoints are below zero, worst -62.7 ps, from a
