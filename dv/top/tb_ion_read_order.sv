@@ -128,6 +128,13 @@ module tb_ion_read_order;
     sb.order.note_row(sb, rd, regions[g]);
   endfunction
 
+  // Row reads of consecutive indices first to last of version g
+  function automatic void row_run(int g, int unsigned first, int unsigned last);
+    for (int unsigned index = first; index <= last; index++) begin
+      row(g, index);
+    end
+  endfunction
+
   // Every row of the job under version g, bag by bag, leaving out the last skip rows
   function automatic void job_rows(int g, int unsigned skip = 0);
     int unsigned rows[$];
@@ -208,26 +215,17 @@ module tb_ion_read_order;
     // Check jobs stopped by a failed index beat at entry 2 of bag 1, or of bag 0
     void'(make_meta_job(0, 1, 2));
     fetch(0, 1);
-    row(1, 11);
-    row(1, 12);
-    row(1, 13);
+    row_run(1, 11, 13);
     run_case("a failed index beat, no row of the discarded bag read", 0);
 
     void'(make_meta_job(0, 1, 2));
     fetch(0, 1);
-    row(1, 11);
-    row(1, 12);
-    row(1, 13);
-    row(1, 14);
+    row_run(1, 11, 14);
     run_case("a failed index beat, the discarded bag read in part", 0);
 
     void'(make_meta_job(0, 1, 2));
     fetch(0, 1);
-    row(1, 11);
-    row(1, 12);
-    row(1, 13);
-    row(1, 14);
-    row(1, 15);
+    row_run(1, 11, 15);
     run_case("a failed index beat, every row ahead of the failed entry read", 0);
 
     void'(make_meta_job(0, 0, 2));
@@ -317,19 +315,13 @@ module tb_ion_read_order;
 
     void'(make_meta_job(0, 1, 2));
     fetch(0, 1);
-    row(1, 11);
-    row(1, 12);
-    row(1, 13);
-    row(1, 14);
-    row(1, 15);
+    row_run(1, 11, 15);
     row(1, 60);
     run_case("a failed index beat, the failed entry read", 1);
 
     void'(make_meta_job(0, 1, 2));
     fetch(0, 1);
-    row(1, 11);
-    row(1, 12);
-    row(1, 13);
+    row_run(1, 11, 13);
     row(1, 15);
     run_case("a failed index beat, a row of the discarded bag read after one left", 1);
 
