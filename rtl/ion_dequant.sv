@@ -27,13 +27,15 @@ module ion_dequant
   // Beats waiting for their group slots
   localparam int unsigned InDepth = 4;
 
-  // Every entry issued is owed a place in the output queue, which has one for
-  // each stage from the operand register to the adders' output. A group that
-  // leaves returns its credit in the same cycle and results bypass an empty
-  // queue, so that this depth keeps one group per cycle flowing.
+  // Every entry issued is owed a place in the output queue. A group that
+  // leaves returns its credit in the next cycle, from a register, so that the
+  // consumer's ready ends there and never reaches the issue. The queue
+  // therefore has one place more than the stages from the operand register
+  // to the adders' output, which keeps one group per cycle flowing while
+  // results bypass an empty queue.
   localparam int unsigned OperandLatency = 1;
   localparam int unsigned InfoDepth = OperandLatency + WideMulLatency + AddLatency;
-  localparam int unsigned OutDepth = InfoDepth;
+  localparam int unsigned OutDepth = InfoDepth + 1;
   localparam int unsigned CreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned InCountWidth = $clog2(InDepth + 1);
@@ -218,29 +220,30 @@ module ion_dequant
   );
 
   // Issue one group per cycle while the output queue has a place for it
-  // A beat of two groups leaves the queue with its second group. The credit
-  // of a group that leaves in this cycle is used at once, which puts the
-  // consumer's ready on the path to the issue flags but not to the operands.
+  // A beat of two groups leaves the queue with its second group.
   credit_t credits;
+  logic    credit_return;
   logic    half;
   logic    issue;
   logic    head_last;
   logic    grp_fire;
 
-  assign issue     = head_valid && ((credits != '0) || grp_fire);
+  assign issue     = head_valid && ((credits != '0) || credit_return);
   assign head_last = !head.pair || half;
   assign head_pop  = issue && head_last;
   assign grp_fire  = grp_valid_o && grp_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half    <= 1'b0;
-      credits <= credit_t'(OutDepth);
+      half          <= 1'b0;
+      credits       <= credit_t'(OutDepth);
+      credit_return <= 1'b0;
     end else begin
       if (issue) begin
         half <= !head_last;
       end
-      credits <= credits - credit_t'(issue) + credit_t'(grp_fire);
+      credits       <= credits - credit_t'(issue) + credit_t'(credit_return);
+      credit_return <= grp_fire;
     end
   end
 
@@ -562,12 +565,15 @@ module ion_dequant
 
   ion_dequant_credits_accounted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(credits) + 32'(out_count) + inflight == OutDepth)
+    32'(credits) + 32'(credit_return) + 32'(out_count) + inflight == OutDepth)
   else
     $error(
-        "ion_dequant: %0d credits with %0d queued and %0d in flight",
+        "ion_dequant: %0d credits and %0d returning with %0d queued and %0d in flight",
         $sampled(
             credits
+        ),
+        $sampled(
+            credit_return
         ),
         $sampled(
             out_count

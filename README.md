@@ -306,10 +306,6 @@ changes no real layout.
   by bf16 multiplier takes four stages for this, and its thinnest margin is
   6.4 ps, from the rounding decision into the remainder in the accumulator
   lanes.
-- The dequantizer takes its output ready from the accumulator in the same
-  cycle, into its credit count and input queue, so the accumulator's input
-  decision and the dequantizer's issue form one combinational path. It is not
-  among the worst paths of the synthesis above.
 - When a bfloat16 row is followed by a Q8 row whose dimension is a multiple
   of 32, the dequantizer can lose one group cycle at the boundary, because a
   bfloat16 row leaves its input queue no lead to hide the scale beat in
