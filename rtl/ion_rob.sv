@@ -375,20 +375,48 @@ module ion_rob
     end
   end
 
-  ion_fifo #(
-      .data_t(queue_word_t),
-      .Depth (PrefetchDepth)
-  ) u_prefetch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (queue_data_valid_q),
-      .in_ready (prefetch_in_ready),
-      .in_data  (queue_read_data),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head_word),
-      .count    (prefetch_count)
-  );
+  // Hold the read-ahead in entries that shift toward the head
+  // The head always sits in the first entry, so release reads it from a
+  // register rather than through a pointer select, which leaves the buffer's
+  // read address time to reach every tile.
+  queue_word_t ahead_q[PrefetchDepth];
+
+  assign prefetch_in_ready = (prefetch_count != PrefetchCountWidth'(PrefetchDepth));
+  assign head_valid        = (prefetch_count != '0);
+  assign head_word         = ahead_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_count <= '0;
+    end else begin
+      prefetch_count <= prefetch_count + PrefetchCountWidth'(queue_data_valid_q)
+                        - PrefetchCountWidth'(head_pop);
+    end
+  end
+
+  // Write arriving data behind the last entry that stays
+  for (genvar entry = 0; entry < PrefetchDepth; entry++) begin : gen_ahead
+    logic load;
+
+    assign load = queue_data_valid_q && (head_pop ? (prefetch_count == PrefetchCountWidth'(entry + 1))
+                                                  : (prefetch_count == PrefetchCountWidth'(entry)));
+
+    if (entry + 1 < PrefetchDepth) begin : gen_shift
+      always_ff @(posedge clk) begin
+        if (load) begin
+          ahead_q[entry] <= queue_read_data;
+        end else if (head_pop) begin
+          ahead_q[entry] <= ahead_q[entry+1];
+        end
+      end
+    end else begin : gen_last
+      always_ff @(posedge clk) begin
+        if (load) begin
+          ahead_q[entry] <= queue_read_data;
+        end
+      end
+    end
+  end
 
   assign head         = entry_t'(head_word[EntryWidth-1:0]);
 

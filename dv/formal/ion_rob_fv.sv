@@ -344,10 +344,6 @@ module ion_rob_fv
   assign ahead_seq   = read_seq - seq_t'(u_dut.queue_data_valid_q);
   assign head_seq    = ahead_seq - seq_t'(ahead_count);
 
-  function automatic logic [1:0] ahead_index(input logic [1:0] first, input int unsigned offset);
-    return 2'((32'(first) + offset) % 3);
-  endfunction
-
   // Invariants that carry the induction step
 `ifdef ION_FV_INVARIANTS
   always @(posedge clk) begin
@@ -359,10 +355,6 @@ module ion_rob_fv
       assert (seq_t'(write_seq_q - release_seq_q) <= seq_t'(QueueDepth + 5));
       assert (u_dut.prefetch_count <= 2'd3);
       assert (32'(u_dut.prefetch_count) + 32'(u_dut.queue_data_valid_q) <= 3);
-      assert (u_dut.u_prefetch.read_pointer <= 2'd2);
-      assert (u_dut.u_prefetch.write_pointer == ahead_index(
-          u_dut.u_prefetch.read_pointer, 32'(ahead_count)
-      ));
       for (int offset = 0; offset < QueueDepth; offset++) begin
         if (3'(offset) < queued) begin
           assert (same_request(
@@ -376,12 +368,7 @@ module ion_rob_fv
       end
       for (int offset = 0; offset < 3; offset++) begin
         if (2'(offset) < ahead_count) begin
-          assert (same_request(
-              u_dut.u_prefetch.storage[ahead_index(
-                  u_dut.u_prefetch.read_pointer, offset
-              )],
-              issued_q[head_seq+seq_t'(offset)]
-          ));
+          assert (same_request(u_dut.ahead_q[offset], issued_q[head_seq+seq_t'(offset)]));
         end
       end
       if (u_dut.out_valid_q) begin

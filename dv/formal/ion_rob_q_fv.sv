@@ -328,16 +328,11 @@ module ion_rob_q_fv
   assign ahead   = 2'(u_dut.prefetch_count);
   assign reading = u_dut.queue_data_valid_q;
 
-  function automatic logic [1:0] ahead_index(input logic [1:0] first, input int unsigned offset);
-    return 2'((32'(first) + offset) % AheadDepth);
-  endfunction
-
   always_comb begin
     for (int index = 0; index < PipeDepth; index++) begin
       pipe[index] = '0;
       if (index < 32'(ahead)) begin
-        pipe[index] =
-            word_t'(u_dut.u_prefetch.storage[ahead_index(u_dut.u_prefetch.read_pointer, index)]);
+        pipe[index] = word_t'(u_dut.ahead_q[index]);
       end else if (reading && index == 32'(ahead)) begin
         pipe[index] = word_t'(u_dut.u_queue.rd_data);
       end else if (index < 32'(ahead) + 32'(reading) + 32'(queued)) begin
@@ -466,10 +461,6 @@ module ion_rob_q_fv
       assert (u_dut.queue_read_q == u_dut.queue_write_q - 2'(queued));
       assert (u_dut.prefetch_count <= 2'(AheadDepth));
       assert (32'(u_dut.prefetch_count) + 32'(reading) <= AheadDepth);
-      assert (u_dut.u_prefetch.read_pointer < 2'(AheadDepth));
-      assert (u_dut.u_prefetch.write_pointer == ahead_index(
-          u_dut.u_prefetch.read_pointer, 32'(ahead)
-      ));
 
       // Words are legal and the parts of a split row follow each other
       for (int index = 0; index < PipeDepth; index++) begin
