@@ -60,6 +60,7 @@ module ion_stream_walk
   ion_mode_e                         job_mode;
   logic                              job_weighted;
   logic          [             31:0] job_num_indices;
+  logic          [             16:0] job_high_next;
   logic          [             31:0] job_last_bag;
   logic          [    AddrWidth-1:0] job_tbl_base;
   logic          [             31:0] job_tbl_rows;
@@ -140,6 +141,7 @@ module ion_stream_walk
       job_mode        <= ModeSum;
       job_weighted    <= 1'b0;
       job_num_indices <= '0;
+      job_high_next   <= '0;
       job_last_bag    <= '0;
       job_tbl_base    <= '0;
       job_tbl_rows    <= '0;
@@ -153,6 +155,7 @@ module ion_stream_walk
       job_mode        <= job_i.mode;
       job_weighted    <= (job_i.mode == ModeWeighted);
       job_num_indices <= job_i.num_indices;
+      job_high_next   <= {1'b0, job_i.num_indices[31:16]} + 17'd1;
       job_last_bag    <= job_i.num_bags - 32'd1;
       job_tbl_base    <= job_i.tbl_base;
       job_tbl_rows    <= job_i.tbl_rows;
@@ -224,9 +227,31 @@ module ion_stream_walk
   end
 
   // Check the bag that ends at this offset
+  // The bag length and the end limit are kept nets. Only one of them is used
+  // for any offset, and synthesis otherwise shares one adder between them
+  // behind a select on read_base. The end limit is added in two halves, the
+  // upper one for both carries from the index count and its successor, so
+  // that no carry runs the whole width.
+  (* keep *)
+  logic [31:0] bag_rows;
+  (* keep *)
+  logic [32:0] end_sum;
+  (* keep *)
+  logic [16:0] end_low;
+  (* keep *)
+  logic [16:0] end_high;
+  (* keep *)
+  logic [16:0] end_high_carry;
+
+  assign bag_rows       = read_value - prev_offset;
+  assign end_low        = {1'b0, read_value[15:0]} + {1'b0, job_num_indices[15:0]};
+  assign end_high       = {1'b0, read_value[31:16]} + {1'b0, job_num_indices[31:16]};
+  assign end_high_carry = {1'b0, read_value[31:16]} + job_high_next;
+  assign end_sum        = {end_low[16] ? end_high_carry : end_high, end_low[15:0]};
+
   always_comb begin
     desc_push = read_valid && (read_err || !read_base);
-    desc_in.rows = read_value - prev_offset;
+    desc_in.rows = bag_rows;
     if (read_err) begin
       desc_in.kind = BagReadErr;
     end else if ((read_value < prev_offset) || ({1'b0, read_value} > end_limit)) begin
@@ -247,7 +272,7 @@ module ion_stream_walk
       prev_offset <= read_value;
       prev_limit  <= {1'b0, read_value} + 33'(MaxRows);
       if (read_base) begin
-        end_limit <= {1'b0, read_value} + {1'b0, job_num_indices};
+        end_limit <= end_sum;
       end
     end
   end
