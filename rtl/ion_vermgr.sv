@@ -121,7 +121,13 @@ module ion_vermgr
   // Drop pick and action
   logic          [    Jobs-1:0] drop_candidates;
   logic          [    Jobs-1:0] upper_candidates;
-  logic          [    Jobs-1:0] pick_source;
+  logic                         upper_found;
+  logic          [    Jobs-1:0] upper_pick;
+  logic          [    Jobs-1:0] wrap_pick;
+  table_t                       upper_table;
+  table_t                       wrap_table;
+  gen_t                         upper_gen;
+  gen_t                         wrap_gen;
   logic          [    Jobs-1:0] pick;
   logic                         pick_found;
   table_t                       pick_table;
@@ -476,20 +482,40 @@ module ion_vermgr
 
   // Pick the next pending drop, round robin from the slot after the last pick
   // The pick is one-hot and the search order a thermometer mask, so the selection is a short
-  // AND-OR rather than a rotate and encode.
+  // AND-OR rather than a rotate and encode. The slots above the last pick and the wrapped search
+  // each find their lowest slot and its version side by side, and only the choice between the two
+  // waits for the upper search. The mask holds no bit at or below the last pick, so the upper
+  // search leaves out the last pick without looking at it.
+  function automatic logic [Jobs-1:0] slots_above(input logic [Jobs-1:0] bits);
+    logic [Jobs-1:0] above;
+    above = bits << 1;
+    for (int unsigned span = 1; span < Jobs; span = 2 * span) begin
+      above = above | (above << span);
+    end
+    return above;
+  endfunction
+
   assign drop_candidates  = drop_pending_q & ~(pick_valid_q ? pick_onehot_q : '0);
-  assign upper_candidates = drop_candidates & upper_mask_q;
-  assign pick_source      = (upper_candidates != '0) ? upper_candidates : drop_candidates;
-  assign pick             = pick_source & (~pick_source + Jobs'(1));
+  assign upper_candidates = drop_pending_q & upper_mask_q;
+  assign upper_found      = (upper_candidates != '0);
+  assign upper_pick       = upper_candidates & ~slots_above(upper_candidates);
+  assign wrap_pick        = drop_candidates & ~slots_above(drop_candidates);
+  assign pick             = upper_found ? upper_pick : wrap_pick;
   assign pick_found       = (drop_candidates != '0);
 
   always_comb begin
-    pick_table = '0;
-    pick_gen   = '0;
+    upper_table = '0;
+    upper_gen   = '0;
+    wrap_table  = '0;
+    wrap_gen    = '0;
     for (int unsigned s = 0; s < Jobs; s++) begin
-      pick_table = pick_table | (slot_table_q[s] & {TableWidth{pick[s]}});
-      pick_gen   = pick_gen | (slot_gen_q[s] & {GenWidth{pick[s]}});
+      upper_table = upper_table | (slot_table_q[s] & {TableWidth{upper_pick[s]}});
+      upper_gen   = upper_gen | (slot_gen_q[s] & {GenWidth{upper_pick[s]}});
+      wrap_table  = wrap_table | (slot_table_q[s] & {TableWidth{wrap_pick[s]}});
+      wrap_gen    = wrap_gen | (slot_gen_q[s] & {GenWidth{wrap_pick[s]}});
     end
+    pick_table = upper_found ? upper_table : wrap_table;
+    pick_gen   = upper_found ? upper_gen : wrap_gen;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -505,7 +531,7 @@ module ion_vermgr
         pick_onehot_q <= pick;
         pick_table_q <= pick_table;
         pick_gen_q <= pick_gen;
-        upper_mask_q <= ~((pick << 1) - Jobs'(1));
+        upper_mask_q <= slots_above(pick);
       end
     end
   end
@@ -625,6 +651,10 @@ module ion_vermgr
   ion_vermgr_drain_index :
   assert property ((drain_onehot_q == '0) || drain_onehot_q[drain_table])
   else $error("ion_vermgr: registered drain index differs from its one-hot pick");
+
+  ion_vermgr_upper_mask :
+  assert property (upper_mask_q == ((pick_onehot_q == '0) ? '1 : slots_above(pick_onehot_q)))
+  else $error("ion_vermgr: drop search mask does not start above the last pick");
 
   ion_vermgr_reserved_matches :
   assert property (32'(reserved_q) == $countones(retire_pending_q))
