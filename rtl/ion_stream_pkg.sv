@@ -87,6 +87,7 @@ package ion_stream_pkg;
 
   typedef struct packed {
     ion_bag_kind_e kind;
+    logic          empty;
     logic [31:0]   rows;
   } ion_bag_desc_t;
 

@@ -252,6 +252,7 @@ module ion_stream_walk
   always_comb begin
     desc_push = read_valid && (read_err || !read_base);
     desc_in.rows = bag_rows;
+    desc_in.empty = (read_value == prev_offset);
     if (read_err) begin
       desc_in.kind = BagReadErr;
     end else if ((read_value < prev_offset) || ({1'b0, read_value} > end_limit)) begin
@@ -278,6 +279,9 @@ module ion_stream_walk
   end
 
   // Bag queue, cleared at every job end
+  // Each bag carries an empty flag beside its length, so that an empty bag's
+  // end token is decided without a compare of the length behind the queue's
+  // read select.
   assign bag_valid = (bag_count != '0);
   assign bag_head  = bag_queue[bag_read];
 
@@ -391,7 +395,7 @@ module ion_stream_walk
               walk_next = WalkSkip;
             end
             BagNormal: begin
-              if (bag_head.rows == '0) begin
+              if (bag_head.empty) begin
                 emit        = 1'b1;
                 item_o.kind = TokBagEnd;
                 bag_take    = item_ready_i;
@@ -552,6 +556,11 @@ module ion_stream_walk
     consume |-> (consume_count != '0) && (consume_count <= step_t'(WordsPerBeat)) &&
         (32'(consume_count) <= rows_left))
   else $error("ion_stream_walk: step used entries past its bag");
+
+  ion_stream_walk_empty_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bag_valid |-> bag_head.empty == (bag_head.rows == '0))
+  else $error("ion_stream_walk: empty flag disagrees with the bag length");
 
   ion_stream_walk_rows_step :
   assert property (@(posedge clk) disable iff (!rst_n)
