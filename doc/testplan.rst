@@ -236,9 +236,11 @@ exercise it and its cover points. The top-level tests are make targets named
      - ``top-reg-events``, ``test-vermgr``
      - ``ion_cg_reg`` (``stage_refused_pending``, ``commit_refused``,
        ``stage_refused_malformed``)
-   * - Row reads in admission, bag and row order, every bag and job read
-       from one version that its outcome allows, and no later admission on
-       an older version
+   * - Row reads in admission, bag and row order, every row of a written
+       bag read, in a poisoned bag all but its indices past the row count,
+       each row in one burst or in two at a 4 KB page, every bag and job
+       read from one version that its outcome allows, and no later
+       admission on an older version
      - ``top-traffic-1``, ``top-traffic-2``, ``top-traffic-139`` (commits
        at random while jobs run), every top-level test that ends with the
        scoreboard's final checks, ``top-read-order`` (the check itself on
@@ -437,6 +439,35 @@ are C ``float`` and ``double`` over DPI.
      - ``top-q8-cancel-q``
      - none
 
+Deliberate test bugs
+--------------------
+
+A deliberate test bug is a one-line fault planted in a copy of the design
+under the build folder, never in the sources, to show that a check fails when
+the design breaks the rule that it checks. The mutant tables in
+``dv/mutants`` hold each one with the test that must fail, and ``make
+mutants`` runs them all. Most rows are drawn at random by
+``dv/mutants/draw.py``. The rows below were placed by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test that fails
+   * - ``h001`` of ``dv/mutants/mutants_focus.tsv``
+     - The index streamer's address stage issues no read for the rows of a
+       bag that follow an index past the row count.
+     - ``top-errors``, by its read order check alone, which reports each
+       skipped row. ``top-traffic-1`` fails in the same way.
+
+To run one row, give its table and id:
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py --table dv/mutants/mutants_focus.tsv --only h001 \
+       --jobs 1 --venv build/venv --build build/mutants
+
 Known gaps
 ----------
 
@@ -459,15 +490,19 @@ them is excluded:
   ``test-ctrl-random-start`` make these writes, and they run in build S
   only.
 
-The check of the row read order leaves some points open, because the
-specification does not fix them. It does not compare AXI IDs with the issue
-order, since tag allocation is not specified. It accepts a row in any number
-of bursts, and reports how many rows were split and how many of those crossed
-a page. It lets the engine skip the other rows of a bag with an index past the
-row count, and the rows after a failed row read in its bag, and reports how
-many were skipped. In a bag discarded by a failed metadata beat it accepts any
-first part of the rows ahead of the failed entry, and no row after a row that
-was left out. It checks that a job reads a version that its outcome
-allows, and never an older one than a job admitted before it, but not that it
-is the version active in the cycle of its admission, which the testbench does
-not see.
+The check of the row read order takes the rows that each job must read from
+the reference model's outcome and walks the reads on AR through them in issue
+order. It lets a job stop early only where the specification does: an aborted
+job within the first bag that it did not write, and a job stopped by a failed
+metadata beat within the rows of its discarded bag that come before the failed
+entry. It takes the bags that an aborted job wrote from the job's output
+writes, because the testbench does not see when the abort reached the job, so
+it cannot tell a job aborted at admission, which reads no row, from one aborted
+while it streamed its first bag. Where a job may stop and the next job begins
+with the same row, the check follows both ways of splitting the reads until a
+later read rules one out. It reports how often two ways met in one state,
+which leaves open the job of the reads before that point. It does not compare
+the ID of each row read with its place in the issue order. It checks that a job
+reads a version that its outcome allows, and never an older one than a job
+admitted before it, but not that it is the version active in the cycle of its
+admission, which the testbench does not see.

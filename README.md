@@ -268,12 +268,14 @@ changes no real layout.
   not yet fetched, rebases and resizes are counted without being required to
   find work, and one seed is run. A retired region is flagged by
   the memory model, not overwritten.
-- The read order check of the traffic tests lets a job leave unread the rows
-  of a bag after an index past the row count or a failed row read, which the
-  specification does not allow, so it would miss an engine that skipped them.
-  It also places each read in the current job where it can, so a next job
-  whose first row has the same version and index as a row that the current
-  job left unread could be reported as a fault that is not one.
+- The read order check requires every row of a poisoned bag but its indices
+  past the row count, and places each read in the job that issued it. It
+  takes the bags that an aborted job wrote from the job's output writes, so it
+  lets a job aborted at admission, which must read no row, read the first rows
+  of its first bag. It does not compare the ID of a row read with its place in
+  the issue order. The scoreboard's count of reads per row beat still counts
+  the rows of a poisoned bag as optional, so only the read order check
+  requires them.
 - `top-traffic-q8-q` passes in the simulator, but its Verilator build in the
   coverage run fails at its end check: ring 2, which was rebased during the
   run, shows completion index 0 while the memory model answered 6 of its
