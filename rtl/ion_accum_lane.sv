@@ -2,6 +2,7 @@
 
 module ion_accum_lane
   import ion_pkg::*;
+  import ion_fp_pkg::*;
 #(
     parameter ion_cfg_t Cfg = IonCfgS,
     // A widened bf16 element needs only its upper half
@@ -42,15 +43,6 @@ module ion_accum_lane
     fp_t  sum;
     fp_t  keep;
   } late_side_t;
-
-  // Classify binary32 values
-  function automatic logic is_nan(logic [FpWidth-2:0] magnitude);
-    return (magnitude[30:23] == '1) && (magnitude[22:0] != '0);
-  endfunction
-
-  function automatic logic is_inf(logic [FpWidth-2:0] magnitude);
-    return (magnitude[30:23] == '1) && (magnitude[22:0] == '0);
-  endfunction
 
   // Map a value to an unsigned key that orders like the numbers, with -0 below +0
   function automatic fp_t order_key(fp_t value);

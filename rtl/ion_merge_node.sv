@@ -2,6 +2,7 @@
 
 module ion_merge_node
   import ion_pkg::*;
+  import ion_fp_pkg::*;
 (
     input  logic        clk,
     input  logic        rst_n,
@@ -55,31 +56,6 @@ module ion_merge_node
     word_t s;
     logic  overflow;
   } final_side_t;
-
-  function automatic logic is_nan(logic [30:0] magnitude);
-    return (magnitude[30:23] == 8'hFF) && (magnitude[22:0] != '0);
-  endfunction
-
-  function automatic logic is_inf(logic [30:0] magnitude);
-    return magnitude == 31'h7F80_0000;
-  endfunction
-
-  // Compare magnitudes in a tree of halves
-  // Written as a tree, because the operand select and this compare share the
-  // issue cycle, and a compare left to synthesis came out as a ripple chain.
-  function automatic logic magnitude_above(logic [30:0] x, logic [30:0] y);
-    logic [30:0] upper;
-    logic [30:0] same;
-    upper = x & ~y;
-    same  = ~(x ^ y);
-    for (int span = 1; span < 31; span = 2 * span) begin
-      for (int low = 0; low + span < 31; low = low + 2 * span) begin
-        upper[low] = upper[low+span] || (same[low+span] && upper[low]);
-        same[low]  = same[low+span] && same[low];
-      end
-    end
-    return upper[0];
-  endfunction
 
   // Order the magnitudes both ways
   logic left_above;

@@ -1,6 +1,7 @@
 rtl/ion_pkg.sv
 rtl/ion_stream_pkg.sv
 rtl/ion_merge_pkg.sv
+rtl/lib/ion_fp_pkg.sv
 rtl/lib/ion_fifo.sv
 rtl/lib/ion_ram_1r1w.sv
 rtl/lib/ion_fp32_add.sv

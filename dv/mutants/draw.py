@@ -62,7 +62,9 @@ QUANT_WORD = re.compile(r"\b(q8|Quant|quant|\w*_q8|q8_\w*)\b")
 RAM_MACRO_TEST = "test-ram-macros"
 
 # Sources read with the units to check that a mutant still builds
-PACKAGES = ["rtl/ion_pkg.sv", "rtl/ion_merge_pkg.sv", "rtl/ion_stream_pkg.sv"]
+PACKAGES = [
+    "rtl/ion_pkg.sv", "rtl/ion_merge_pkg.sv", "rtl/ion_stream_pkg.sv", "rtl/lib/ion_fp_pkg.sv"
+]
 TOP_FILE = "rtl/ion_top.sv"
 
 MUTANTS = 30

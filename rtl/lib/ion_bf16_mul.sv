@@ -1,6 +1,8 @@
 // Bfloat16 multiplier with binary32 product
 
-module ion_bf16_mul #(
+module ion_bf16_mul
+  import ion_fp_pkg::*;
+#(
     parameter type side_t = logic
 ) (
     input  logic         clk,
@@ -41,7 +43,6 @@ module ion_bf16_mul #(
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
 
   typedef logic [ExpWidth-1:0] exp_t;
-  typedef logic [HalfFracWidth-1:0] half_frac_t;
   typedef logic [HalfSigWidth-1:0] half_sig_t;
   typedef logic [ProductWidth-1:0] product_t;
   typedef logic [ZeroCountWidth-1:0] zero_count_t;
@@ -63,23 +64,11 @@ module ion_bf16_mul #(
   } product_stage_t;
 
   // Unpack operands
-  exp_t       a_exp;
-  exp_t       b_exp;
-  half_frac_t a_frac;
-  half_frac_t b_frac;
-  exp_t       a_exp_eff;
-  exp_t       b_exp_eff;
-  half_sig_t  a_sig;
-  half_sig_t  b_sig;
+  bf16_fields_t a_op;
+  bf16_fields_t b_op;
 
-  assign a_exp = a[14:7];
-  assign b_exp = b[14:7];
-  assign a_frac = a[6:0];
-  assign b_frac = b[6:0];
-  assign a_exp_eff = (a_exp == '0) ? exp_t'(1) : a_exp;
-  assign b_exp_eff = (b_exp == '0) ? exp_t'(1) : b_exp;
-  assign a_sig = {a_exp != '0, a_frac};
-  assign b_sig = {b_exp != '0, b_frac};
+  assign a_op = bf16_unpack(a);
+  assign b_op = bf16_unpack(b);
 
   // Classify specials
   logic a_nan;
@@ -89,12 +78,12 @@ module ion_bf16_mul #(
   logic a_zero;
   logic b_zero;
 
-  assign a_nan  = (a_exp == ExpMax) && (a_frac != '0);
-  assign b_nan  = (b_exp == ExpMax) && (b_frac != '0);
-  assign a_inf  = (a_exp == ExpMax) && (a_frac == '0);
-  assign b_inf  = (b_exp == ExpMax) && (b_frac == '0);
-  assign a_zero = (a_exp == '0) && (a_frac == '0);
-  assign b_zero = (b_exp == '0) && (b_frac == '0);
+  assign a_nan  = bf16_is_nan({a_op.exp, a_op.frac});
+  assign b_nan  = bf16_is_nan({b_op.exp, b_op.frac});
+  assign a_inf  = bf16_is_inf({a_op.exp, a_op.frac});
+  assign b_inf  = bf16_is_inf({b_op.exp, b_op.frac});
+  assign a_zero = bf16_is_zero({a_op.exp, a_op.frac});
+  assign b_zero = bf16_is_zero({b_op.exp, b_op.frac});
 
   // Count leading zeros of subnormal significands
   zero_count_t a_zeros;
@@ -104,10 +93,10 @@ module ion_bf16_mul #(
     a_zeros = '0;
     b_zeros = '0;
     for (int bit_index = 0; bit_index < HalfSigWidth; bit_index++) begin
-      if (a_sig[bit_index]) begin
+      if (a_op.sig[bit_index]) begin
         a_zeros = zero_count_t'(HalfSigWidth - 1 - bit_index);
       end
-      if (b_sig[bit_index]) begin
+      if (b_op.sig[bit_index]) begin
         b_zeros = zero_count_t'(HalfSigWidth - 1 - bit_index);
       end
     end
@@ -120,7 +109,7 @@ module ion_bf16_mul #(
   scale_t    scale;
 
   assign zeros_sum = zero_sum_t'(a_zeros) + zero_sum_t'(b_zeros);
-  assign exp_sum   = exp_calc_t'(a_exp_eff) + exp_calc_t'(b_exp_eff);
+  assign exp_sum   = exp_calc_t'(a_op.exp_eff) + exp_calc_t'(b_op.exp_eff);
   assign scale_raw = exp_sum - exp_calc_t'(ScaleBase);
 
   always_comb begin
@@ -139,8 +128,8 @@ module ion_bf16_mul #(
     product_next.is_nan   = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
     product_next.is_inf   = a_inf || b_inf;
     product_next.is_zero  = a_zero || b_zero;
-    product_next.sign     = a[15] ^ b[15];
-    product_next.product  = product_t'(a_sig) * product_t'(b_sig);
+    product_next.sign     = a_op.sign ^ b_op.sign;
+    product_next.product  = product_t'(a_op.sig) * product_t'(b_op.sig);
     product_next.zeros    = zeros_sum;
     product_next.exponent = exp_sum - exp_calc_t'(Bias) - exp_calc_t'(zeros_sum);
     product_next.scale    = scale;

@@ -1,6 +1,8 @@
 // Binary32 adder
 
-module ion_fp32_add #(
+module ion_fp32_add
+  import ion_fp_pkg::*;
+#(
     parameter type side_t = logic
 ) (
     input  logic         clk,
@@ -30,8 +32,6 @@ module ion_fp32_add #(
   // Difference of the near path, a significand and its guard bit
   localparam int unsigned NearWidth = SigWidth + 1;
   localparam int unsigned CountWidth = $clog2(NearWidth + 1);
-  // Operand magnitude without the sign
-  localparam int unsigned CompareWidth = ExpWidth + FracWidth;
 
   localparam logic [ExpWidth-1:0] ExpMax = '1;
   localparam logic [31:0] CanonicalNan = 32'h7FC0_0000;
@@ -47,7 +47,6 @@ module ion_fp32_add #(
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [NearWidth-1:0] near_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [CompareWidth-1:0] compare_t;
 
   typedef struct packed {
     logic is_nan;
@@ -109,45 +108,12 @@ module ion_fp32_add #(
     return count;
   endfunction
 
-  // Compare in a tree of halves
-  function automatic logic greater_than(compare_t x, compare_t y);
-    compare_t above;
-    compare_t same;
-    above = x & ~y;
-    same  = ~(x ^ y);
-    for (int span = 1; span < CompareWidth; span = 2 * span) begin
-      for (int low = 0; low + span < CompareWidth; low = low + 2 * span) begin
-        above[low] = above[low+span] || (same[low+span] && above[low]);
-        same[low]  = same[low+span] && same[low];
-      end
-    end
-    return above[0];
-  endfunction
-
   // Unpack operands
-  logic  a_sign;
-  logic  b_sign;
-  exp_t  a_exp;
-  exp_t  b_exp;
-  frac_t a_frac;
-  frac_t b_frac;
-  exp_t  a_exp_eff;
-  exp_t  b_exp_eff;
-  sig_t  a_sig;
-  sig_t  b_sig;
+  fp32_fields_t a_op;
+  fp32_fields_t b_op;
 
-  assign a_sign = a[31];
-  assign b_sign = b[31];
-  assign a_exp = a[30:23];
-  assign b_exp = b[30:23];
-  assign a_frac = a[22:0];
-  assign b_frac = b[22:0];
-
-  // Subnormals share the exponent of the smallest normal
-  assign a_exp_eff = (a_exp == '0) ? exp_t'(1) : a_exp;
-  assign b_exp_eff = (b_exp == '0) ? exp_t'(1) : b_exp;
-  assign a_sig = {a_exp != '0, a_frac};
-  assign b_sig = {b_exp != '0, b_frac};
+  assign a_op = fp32_unpack(a);
+  assign b_op = fp32_unpack(b);
 
   // Classify specials
   logic a_nan;
@@ -156,15 +122,15 @@ module ion_fp32_add #(
   logic b_inf;
   special_t special_in;
 
-  assign a_nan = (a_exp == ExpMax) && (a_frac != '0);
-  assign b_nan = (b_exp == ExpMax) && (b_frac != '0);
-  assign a_inf = (a_exp == ExpMax) && (a_frac == '0);
-  assign b_inf = (b_exp == ExpMax) && (b_frac == '0);
+  assign a_nan = is_nan({a_op.exp, a_op.frac});
+  assign b_nan = is_nan({b_op.exp, b_op.frac});
+  assign a_inf = is_inf({a_op.exp, a_op.frac});
+  assign b_inf = is_inf({b_op.exp, b_op.frac});
 
   always_comb begin
-    special_in.is_nan = a_nan || b_nan || (a_inf && b_inf && (a_sign != b_sign));
+    special_in.is_nan = a_nan || b_nan || (a_inf && b_inf && (a_op.sign != b_op.sign));
     special_in.is_inf = a_inf || b_inf;
-    special_in.sign   = a_inf ? a_sign : b_sign;
+    special_in.sign   = a_inf ? a_op.sign : b_op.sign;
   end
 
   // Compare exponents
@@ -183,19 +149,19 @@ module ion_fp32_add #(
   logic      swap;
   logic      subtract;
 
-  assign a_minus_b = {1'b0, a_exp} - {1'b0, b_exp};
-  assign b_minus_a = {1'b0, b_exp} - {1'b0, a_exp};
+  assign a_minus_b = {1'b0, a_op.exp} - {1'b0, b_op.exp};
+  assign b_minus_a = {1'b0, b_op.exp} - {1'b0, a_op.exp};
   assign b_exp_larger = a_minus_b[ExpWidth];
-  assign exp_same = (a_exp == b_exp);
-  assign exp_equal = exp_same || ((a_exp[ExpWidth-1:1] == '0) && (b_exp[ExpWidth-1:1] == '0));
+  assign exp_same = (a_op.exp == b_op.exp);
+  assign exp_equal = exp_same || ((a_op.exp[ExpWidth-1:1] == '0) && (b_op.exp[ExpWidth-1:1] == '0));
   assign exp_near = exp_same || (a_minus_b == exp_diff_t'(1)) || (b_minus_a == exp_diff_t'(1)) ||
-      ((a_exp == '0) && (b_exp == exp_t'(2))) || ((b_exp == '0) && (a_exp == exp_t'(2)));
-  assign b_sig_larger = greater_than(compare_t'(b_sig), compare_t'(a_sig));
-  assign b_exp_above = greater_than(
-      compare_t'(b_exp), compare_t'(a_exp)
-  ) && !((a_exp == '0) && (b_exp == exp_t'(1)));
+      ((a_op.exp == '0) && (b_op.exp == exp_t'(2))) || ((b_op.exp == '0) && (a_op.exp == exp_t'(2)));
+  assign b_sig_larger = magnitude_above(31'(b_op.sig), 31'(a_op.sig));
+  assign b_exp_above = magnitude_above(
+      31'(b_op.exp), 31'(a_op.exp)
+  ) && !((a_op.exp == '0) && (b_op.exp == exp_t'(1)));
   assign swap = b_exp_above || (exp_equal && b_sig_larger);
-  assign subtract = a_sign ^ b_sign;
+  assign subtract = a_op.sign ^ b_op.sign;
 
   // Move a subnormal up one place against a normal operand
   // Its exponent counts as 1 but enters the difference as 0, so the extra
@@ -205,10 +171,10 @@ module ion_fp32_add #(
   sig_t a_shift_sig;
   sig_t b_shift_sig;
 
-  assign a_double = (a_exp == '0) && (b_exp != '0);
-  assign b_double = (b_exp == '0) && (a_exp != '0);
-  assign a_shift_sig = a_double ? {a_frac, 1'b0} : a_sig;
-  assign b_shift_sig = b_double ? {b_frac, 1'b0} : b_sig;
+  assign a_double = (a_op.exp == '0) && (b_op.exp != '0);
+  assign b_double = (b_op.exp == '0) && (a_op.exp != '0);
+  assign a_shift_sig = a_double ? {a_op.frac, 1'b0} : a_op.sig;
+  assign b_shift_sig = b_double ? {b_op.frac, 1'b0} : b_op.sig;
 
   // Align each operand to the other's exponent
   // Each shifter takes the low bits of its own difference and is cleared by
@@ -240,12 +206,12 @@ module ion_fp32_add #(
   // significand, so the low five bits of the difference are compared. The
   // test fails for the operand with the larger exponent, so the two results
   // are ORed rather than selected by the swap.
-  assign a_zeros = trailing_zeros(a_sig);
-  assign b_zeros = trailing_zeros(b_sig);
-  assign a_sticky = (a_sig != '0) && !b_minus_a[ExpWidth] &&
+  assign a_zeros = trailing_zeros(a_op.sig);
+  assign b_zeros = trailing_zeros(b_op.sig);
+  assign a_sticky = (a_op.sig != '0) && !b_minus_a[ExpWidth] &&
       ((b_minus_a[ExpWidth-1:ShiftWidth] != '0) ||
        (b_minus_a[ShiftWidth-1:0] >= a_zeros + shift_t'(3) + shift_t'(a_double)));
-  assign b_sticky = (b_sig != '0) && !a_minus_b[ExpWidth] &&
+  assign b_sticky = (b_op.sig != '0) && !a_minus_b[ExpWidth] &&
       ((a_minus_b[ExpWidth-1:ShiftWidth] != '0) ||
        (a_minus_b[ShiftWidth-1:0] >= b_zeros + shift_t'(3) + shift_t'(b_double)));
   assign sticky = a_sticky || b_sticky;
@@ -254,12 +220,12 @@ module ion_fp32_add #(
 
   always_comb begin
     align_next.special       = special_in;
-    align_next.sign          = swap ? b_sign : a_sign;
+    align_next.sign          = swap ? b_op.sign : a_op.sign;
     align_next.subtract      = subtract;
     align_next.near_subtract = subtract && exp_near;
     align_next.same_exponent = exp_same;
-    align_next.exponent      = b_exp_larger ? b_exp_eff : a_exp_eff;
-    align_next.major         = swap ? b_sig : a_sig;
+    align_next.exponent      = b_exp_larger ? b_op.exp_eff : a_op.exp_eff;
+    align_next.major         = swap ? b_op.sig : a_op.sig;
     align_next.aligned       = {1'b0, kept, sticky};
   end
 
@@ -485,17 +451,17 @@ module ion_fp32_add #(
   assign overflow = far_carry && (sum_q.exponent == ExpMax - exp_t'(1));
 
   // Select special results
-  logic        is_zero;
+  logic        sum_zero;
   logic [31:0] result;
 
-  assign is_zero = (magnitude == '0);
+  assign sum_zero = (magnitude == '0);
 
   always_comb begin
     if (sum_q.special.is_nan) begin
       result = CanonicalNan;
     end else if (sum_q.special.is_inf) begin
       result = {sum_q.special.sign, ExpMax, frac_t'(0)};
-    end else if (is_zero) begin
+    end else if (sum_zero) begin
       result = {sum_q.sign && !sum_q.subtract, 31'd0};
     end else if (near_path) begin
       result = {sum_q.sign, near_result};
@@ -542,16 +508,16 @@ module ion_fp32_add #(
   logic      b_dropped;
   logic      sticky_checked;
 
-  assign a_minus_b_effective = {1'b0, a_exp_eff} - {1'b0, b_exp_eff};
+  assign a_minus_b_effective = {1'b0, a_op.exp_eff} - {1'b0, b_op.exp_eff};
   assign sticky_checked = in_valid && !$isunknown({a, b}) && !a_minus_b_effective[ExpWidth];
 
   always_comb begin
     if (a_minus_b_effective < exp_diff_t'(3)) begin
       b_dropped = 1'b0;
     end else if (a_minus_b_effective >= exp_diff_t'(AlignWidth)) begin
-      b_dropped = (b_sig != '0);
+      b_dropped = (b_op.sig != '0);
     end else begin
-      b_dropped = |(b_sig & ((sig_t'(1) << (a_minus_b_effective - exp_diff_t'(2))) - sig_t'(1)));
+      b_dropped = |(b_op.sig & ((sig_t'(1) << (a_minus_b_effective - exp_diff_t'(2))) - sig_t'(1)));
     end
   end
 
@@ -586,7 +552,7 @@ module ion_fp32_add #(
   assert property (sum_known && sum_q.subtract |-> !magnitude[MagWidth-1]);
 
   ion_count_within_one :
-  assert property (sum_known && near_path && !is_zero |->
+  assert property (sum_known && near_path && !sum_zero |->
       sum_q.capped ? (near_zeros >= sum_q.count) :
           ((near_zeros == sum_q.count) || (near_zeros == sum_q.count + count_t'(1))));
 
@@ -594,7 +560,7 @@ module ion_fp32_add #(
   assert property (sum_known && near_path |-> !near_normalized[0]);
 
   ion_far_one_place :
-  assert property (sum_known && !near_path && !is_zero |->
+  assert property (sum_known && !near_path && !sum_zero |->
       (far_sum[MagWidth-1-:3] != '0) || (sum_q.exponent == exp_t'(1)));
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -2,6 +2,7 @@
 
 module ion_fp32_bf16_mul
   import ion_pkg::*;
+  import ion_fp_pkg::*;
 #(
     parameter type side_t = logic,
     parameter bit Remainder = 1'b1
@@ -65,7 +66,6 @@ module ion_fp32_bf16_mul
   typedef logic [ExpWidth-1:0] exp_t;
   typedef logic [FracWidth-1:0] frac_t;
   typedef logic [SigWidth-1:0] sig_t;
-  typedef logic [HalfFracWidth-1:0] half_frac_t;
   typedef logic [HalfSigWidth-1:0] half_sig_t;
   typedef logic [ProductWidth-1:0] product_t;
   typedef logic [LowWidth-1:0] low_t;
@@ -219,23 +219,11 @@ module ion_fp32_bf16_mul
   endfunction
 
   // Unpack operands
-  exp_t       a_exp;
-  exp_t       b_exp;
-  frac_t      a_frac;
-  half_frac_t b_frac;
-  exp_t       a_exp_eff;
-  exp_t       b_exp_eff;
-  sig_t       a_sig;
-  half_sig_t  b_sig;
+  fp32_fields_t a_op;
+  bf16_fields_t b_op;
 
-  assign a_exp = a[30:23];
-  assign b_exp = b[14:7];
-  assign a_frac = a[22:0];
-  assign b_frac = b[6:0];
-  assign a_exp_eff = (a_exp == '0) ? exp_t'(1) : a_exp;
-  assign b_exp_eff = (b_exp == '0) ? exp_t'(1) : b_exp;
-  assign a_sig = {a_exp != '0, a_frac};
-  assign b_sig = {b_exp != '0, b_frac};
+  assign a_op = fp32_unpack(a);
+  assign b_op = bf16_unpack(b);
 
   // Classify specials
   logic a_nan;
@@ -245,19 +233,19 @@ module ion_fp32_bf16_mul
   logic a_zero;
   logic b_zero;
 
-  assign a_nan  = (a_exp == ExpMax) && (a_frac != '0);
-  assign b_nan  = (b_exp == ExpMax) && (b_frac != '0);
-  assign a_inf  = (a_exp == ExpMax) && (a_frac == '0);
-  assign b_inf  = (b_exp == ExpMax) && (b_frac == '0);
-  assign a_zero = (a_exp == '0) && (a_frac == '0);
-  assign b_zero = (b_exp == '0) && (b_frac == '0);
+  assign a_nan  = is_nan({a_op.exp, a_op.frac});
+  assign b_nan  = bf16_is_nan({b_op.exp, b_op.frac});
+  assign a_inf  = is_inf({a_op.exp, a_op.frac});
+  assign b_inf  = bf16_is_inf({b_op.exp, b_op.frac});
+  assign a_zero = is_zero({a_op.exp, a_op.frac});
+  assign b_zero = bf16_is_zero({b_op.exp, b_op.frac});
 
   // Count leading zeros of subnormal significands
   zero_count_t      a_zeros;
   half_zero_count_t b_zeros;
 
-  assign a_zeros = leading_zeros(a_sig);
-  assign b_zeros = half_leading_zeros(b_sig);
+  assign a_zeros = leading_zeros(a_op.sig);
+  assign b_zeros = half_leading_zeros(b_op.sig);
 
   // Form exponents beside the multiply
   // The product's exponent is finished in the next stage, beside the add.
@@ -267,7 +255,7 @@ module ion_fp32_bf16_mul
   scale_t    scale;
 
   assign zeros_sum = zero_sum_t'(a_zeros) + zero_sum_t'(b_zeros);
-  assign exp_sum   = exp_calc_t'(a_exp_eff) + exp_calc_t'(b_exp_eff);
+  assign exp_sum   = exp_calc_t'(a_op.exp_eff) + exp_calc_t'(b_op.exp_eff);
   assign scale_raw = exp_sum - exp_calc_t'(ScaleBase);
 
   always_comb begin
@@ -284,7 +272,7 @@ module ion_fp32_bf16_mul
   product_t partial[HalfSigWidth];
 
   for (genvar row = 0; row < HalfSigWidth; row++) begin : gen_partial
-    assign partial[row] = b_sig[row] ? (product_t'(a_sig) << row) : '0;
+    assign partial[row] = b_op.sig[row] ? (product_t'(a_op.sig) << row) : '0;
   end
 
   // Reduce the eight partial products to two rows
@@ -320,7 +308,7 @@ module ion_fp32_bf16_mul
     row_next.is_nan      = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
     row_next.is_inf      = a_inf || b_inf;
     row_next.is_zero     = a_zero || b_zero;
-    row_next.sign        = a[31] ^ b[15];
+    row_next.sign        = a_op.sign ^ b_op.sign;
     row_next.sum_high    = sum_row[ProductWidth-1-:HighWidth];
     row_next.carry_high  = carry_row[ProductWidth-1-:HighWidth];
     row_next.split_carry = low_total[SplitWidth];

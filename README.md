@@ -123,7 +123,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | the RTL, with `ion_s.f` listing build S and `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration |
-| `rtl/lib/` | shared leaves: binary32 adder, bf16 multiplier, FIFO, RAM wrapper |
+| `rtl/lib/` | shared leaves: binary32 adder, bf16 and binary32 by bf16 multipliers, the package of their operand functions, FIFO, RAM wrapper |
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | the class-based top-level testbench and its cover points |
 | `dv/model/` | the transaction-level reference model, its binary32 steps in C, and the register-file models |
