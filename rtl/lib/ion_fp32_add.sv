@@ -97,6 +97,37 @@ module ion_fp32_add
     return value;
   endfunction
 
+  // Add exponents with a carry in
+  // The carries are formed by a parallel prefix, in log depth rather than as
+  // the ripple chain that a plain add maps to. It returns the carry out above
+  // the sum.
+  function automatic logic [ExpWidth:0] exp_add(exp_t x, exp_t y, logic carry_in);
+    exp_t generate_bits;
+    exp_t propagate_bits;
+    exp_t group_generate;
+    exp_t group_propagate;
+    generate_bits = x & y;
+    propagate_bits = x ^ y;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < ExpWidth; span = span * 2) begin
+      for (int bit_index = ExpWidth - 1; bit_index >= span; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+    return {group_generate[ExpWidth-1], propagate_bits ^ {group_generate[ExpWidth-2:0], carry_in}};
+  endfunction
+
+  // Subtract exponents, with the sign of the difference above it
+  function automatic exp_diff_t exp_difference(exp_t x, exp_t y);
+    logic [ExpWidth:0] total;
+    total = exp_add(x, ~y, 1'b1);
+    return {!total[ExpWidth], total[ExpWidth-1:0]};
+  endfunction
+
   function automatic shift_t trailing_zeros(sig_t sig);
     shift_t count;
     count = shift_t'(SigWidth);
@@ -149,8 +180,8 @@ module ion_fp32_add
   logic      swap;
   logic      subtract;
 
-  assign a_minus_b = {1'b0, a_op.exp} - {1'b0, b_op.exp};
-  assign b_minus_a = {1'b0, b_op.exp} - {1'b0, a_op.exp};
+  assign a_minus_b = exp_difference(a_op.exp, b_op.exp);
+  assign b_minus_a = exp_difference(b_op.exp, a_op.exp);
   assign b_exp_larger = a_minus_b[ExpWidth];
   assign exp_same = (a_op.exp == b_op.exp);
   assign exp_equal = exp_same || ((a_op.exp[ExpWidth-1:1] == '0) && (b_op.exp[ExpWidth-1:1] == '0));
@@ -381,8 +412,13 @@ module ion_fp32_add
   assign near_shifted = near_difference << sum_q.count;
   assign near_adjust = !near_shifted[NearWidth-1] && !sum_q.capped;
   assign near_normalized = near_adjust ? {near_shifted[NearWidth-2:0], 1'b0} : near_shifted;
-  assign near_exp = sum_q.exponent - exp_t'(sum_q.count);
-  assign near_exp_adjusted = sum_q.exponent - exp_t'(sum_q.count) - exp_t'(1);
+
+  // Each exponent has its own prefix adder, so that the adjustment only
+  // selects between them. Synthesis merged two plain subtractions into one
+  // with the adjustment as its borrow, which put the borrow chain behind the
+  // shifter.
+  assign near_exp = exp_t'(exp_add(sum_q.exponent, ~exp_t'(sum_q.count), 1'b1));
+  assign near_exp_adjusted = exp_t'(exp_add(sum_q.exponent, ~exp_t'(sum_q.count), 1'b0));
 
   always_comb begin
     near_result[FracWidth-1:0] = near_normalized[NearWidth-2:1];
@@ -398,6 +434,8 @@ module ion_fp32_add
   // Round the far sum, normalized by at most one place either way
   // The significand above the lowest rounding position and its increment
   // are formed side by side, and each rounding position selects from them.
+  // The exponent for a carry out of the rounding is formed beside the base
+  // exponent in the same way, so that the carry selects rather than adds.
   frac_t                          upper;
   frac_t                          upper_next;
   logic                           far_carry;
@@ -406,12 +444,19 @@ module ion_fp32_add
   logic                           frac_carry;
   logic                           hidden;
   exp_t                           far_base_exp;
+  exp_t                           far_carried_exp;
+  exp_t                           exponent_down;
+  exp_t                           exponent_up;
+  exp_t                           exponent_up_twice;
   frac_t                          far_frac;
   logic  [ExpWidth+FracWidth-1:0] far_result;
   logic                           overflow;
   mag_t                           far_sum;
 
   assign far_sum = magnitude;
+  assign exponent_down = sum_q.exponent - exp_t'(1);
+  assign exponent_up = sum_q.exponent + exp_t'(1);
+  assign exponent_up_twice = sum_q.exponent + exp_t'(2);
   assign upper = far_sum[MagWidth-2-:FracWidth];
   assign upper_next = upper + frac_t'(1);
   assign far_carry = far_sum[MagWidth-1];
@@ -419,16 +464,18 @@ module ion_fp32_add
 
   always_comb begin
     if (far_carry) begin
-      round_up     = far_sum[3] && ((|far_sum[2:0]) || far_sum[4]);
-      frac_carry   = round_up && (&far_sum[MagWidth-2:4]);
-      hidden       = 1'b1;
-      far_base_exp = sum_q.exponent + exp_t'(1);
-      far_frac     = round_up ? upper_next : upper;
+      round_up        = far_sum[3] && ((|far_sum[2:0]) || far_sum[4]);
+      frac_carry      = round_up && (&far_sum[MagWidth-2:4]);
+      hidden          = 1'b1;
+      far_base_exp    = exponent_up;
+      far_carried_exp = exponent_up_twice;
+      far_frac        = round_up ? upper_next : upper;
     end else if (far_keep) begin
       round_up = far_sum[2] && ((|far_sum[1:0]) || far_sum[3]);
       frac_carry = round_up && (&far_sum[MagWidth-3:3]);
       hidden = far_sum[MagWidth-2];
       far_base_exp = sum_q.exponent;
+      far_carried_exp = exponent_up;
       far_frac = {
         (round_up && far_sum[3]) ? upper_next[FracWidth-2:0] : upper[FracWidth-2:0],
         far_sum[3] ^ round_up
@@ -437,7 +484,8 @@ module ion_fp32_add
       round_up = far_sum[1] && (far_sum[0] || far_sum[2]);
       frac_carry = round_up && (&far_sum[MagWidth-4:2]);
       hidden = far_sum[MagWidth-3];
-      far_base_exp = sum_q.exponent - exp_t'(1);
+      far_base_exp = exponent_down;
+      far_carried_exp = sum_q.exponent;
       far_frac = {
         (round_up && far_sum[3] && far_sum[2]) ? upper_next[FracWidth-3:0] : upper[FracWidth-3:0],
         far_sum[3:2] + 2'(round_up)
@@ -446,8 +494,8 @@ module ion_fp32_add
   end
 
   assign far_result[FracWidth-1:0] = far_frac;
-  assign far_result[ExpWidth+FracWidth-1:FracWidth] = (hidden ? far_base_exp : '0) +
-      exp_t'(frac_carry);
+  assign far_result[ExpWidth+FracWidth-1:FracWidth] = !hidden ? exp_t'(frac_carry) :
+      (frac_carry ? far_carried_exp : far_base_exp);
   assign overflow = far_carry && (sum_q.exponent == ExpMax - exp_t'(1));
 
   // Select special results
