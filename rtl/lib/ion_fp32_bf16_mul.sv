@@ -120,6 +120,7 @@ module ion_fp32_bf16_mul
     logic       is_zero;
     logic       sign;
     sig_t       upper;
+    logic       upper_ones;
     logic       round_up;
     exp_t       result_exp;
     exp_t       result_exp_up;
@@ -482,6 +483,7 @@ module ion_fp32_bf16_mul
     norm_next.is_zero       = sum_q.is_zero;
     norm_next.sign          = sum_q.sign;
     norm_next.upper         = upper;
+    norm_next.upper_ones    = &upper;
     norm_next.round_up      = round_up;
     norm_next.result_exp    = sum_q.carry ? sum_q.exp_choice[1] : sum_q.exp_choice[0];
     norm_next.result_exp_up = sum_q.carry ? sum_q.exp_choice[2] : sum_q.exp_choice[1];
@@ -519,8 +521,9 @@ module ion_fp32_bf16_mul
   end
 
   // Round a normal product
-  // A carry out of the increment leaves a zero fraction one binade up, and it
-  // is taken from the all-ones significand rather than from the increment.
+  // A carry out of the increment leaves a zero fraction one binade up. It is
+  // taken from the all-ones significand, which the third stage registers, so
+  // that the exponent, overflow and remainder do not wait for the increment.
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [SigWidth:0] upper_next;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -530,7 +533,7 @@ module ion_fp32_bf16_mul
   logic               overflow;
 
   assign upper_next  = increment(norm_q.upper, norm_q.round_up);
-  assign round_carry = norm_q.round_up && (&norm_q.upper);
+  assign round_carry = norm_q.round_up && norm_q.upper_ones;
   assign normal_exp  = round_carry ? norm_q.result_exp_up : norm_q.result_exp;
   assign normal_frac = upper_next[FracWidth-1:0];
   assign overflow    = round_carry ? norm_q.overflow_up : norm_q.overflow;
