@@ -158,9 +158,9 @@ Each figure below was measured by the make target named with it, on an
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
 | Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
-| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 47.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -49.2 ps over 44 endpoints (see the known issues) | met | `make synth` |
-| Cells, flops, register-file tiles and area of build S after synthesis | 529,354 cells, 108,125 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 90,195 µm² | | `make synth` |
-| Synthesis of build Q at full size, same corner and constraints | met with 91.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -62.7 ps over 152 endpoints (see the known issues); 680,336 cells, 141,572 flops, the same 66 tiles as build S, 111,582 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 26.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -101.8 ps over 20 endpoints, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
+| Cells, flops, register-file tiles and area of build S after synthesis | 551,924 cells, 108,122 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,341 µm² | | `make synth` |
+| Synthesis of build Q at full size, same corner and constraints | met with 62.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -32.3 ps over 8 endpoints, none of them in the arithmetic, whose thinnest margin is 62.4 ps (see the known issues); 704,623 cells, 141,572 flops, the same 66 tiles as build S, 114,072 µm², storage as planned | met | `make synth BUILD_CFG=q` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
@@ -175,7 +175,9 @@ Each figure below was measured by the make target named with it, on an
 `make pnr` and `make pnr BUILD_CFG=q` lay out each build's whole block at full
 size and then its units alone, from one config (`syn/config.mk`) and one SDC
 (`syn/ion_layout.sdc`). The figures below come from one run of each, with
-`PNR_JOBS=2` and `PNR_CORES=4`, on the current sources. Every net of
+`PNR_JOBS=2` and `PNR_CORES=4`, on the sources before the timing changes
+of the adder and the multiplier that the known issues describe, and
+`make pnr` has not been run since. Every net of
 every layout is routed, and the router reports no DRC violation in its
 report, its log or the flow's metrics. Slack is taken after 50 ps of setup and
 10 ps of hold uncertainty, which the SDC holds back for clock jitter and
@@ -222,19 +224,37 @@ changes no real layout.
 ## Known issues
 
 - `make synth` of build S meets the clock by the synthesis tool's layout
-  estimate, but with ideal clocks and no repair 44 endpoints are below zero,
-  worst -49.2 ps, from a merge node's error sum into its compensation adder's
-  alignment, then the fetch unit's completion address (-36.4 ps) and the
-  streamer's bag limit (-15.8 ps). The paths of the previous synthesis runs
-  were fixed in the RTL: each accumulator lane loads its own copy of the row
-  weight, the merge tree decodes its operand selects a cycle early and
-  compares magnitudes in a tree, the version manager encodes the drained
-  table from its one-hot pick, and the fetch unit limits each ring's read
-  before the ring select. Those copies are kept apart with `keep` attributes,
-  without which synthesis merges them again. The adder's alignment stage was
-  shortened earlier for the accumulator lanes, and the merge node path above
-  runs through that stage. The synthesis tool spends the time that the RTL
-  frees on area, so its failing paths move by up to some 50 ps between runs.
+  estimate with 26.0 ps to spare, but with ideal clocks and no repair 20
+  endpoints are below zero, worst -101.8 ps, none of them in the arithmetic:
+  the streamer's bag limit and bag queue (-101.8 ps and -94.3 ps from its
+  read error flag, -62.5 ps from its read base), the fetch unit's completion
+  address (-47.6 ps), the
+  streamer's request into the read tracker's free beat count (-32.3 ps) and
+  the read tracker's write address (-15.1 ps). The thinnest margin of the
+  arithmetic is 128.4 ps, into a bf16 multiplier's first stage. The paths of
+  the previous synthesis runs were fixed in the RTL: each accumulator lane
+  loads its own copy of the row weight, the merge tree decodes its operand
+  selects a cycle early and compares magnitudes in a tree, the version
+  manager encodes the drained table from its one-hot pick, and the fetch unit
+  limits each ring's read before the ring select. Those copies are kept
+  apart with `keep` attributes, without which synthesis merges them again.
+  The adder forms its exponent differences and its near-path exponents with
+  parallel-prefix adders, because synthesis built ripple chains for them
+  that left a merge node's compensation adder 49.2 ps short in its alignment
+  stage. The synthesis tool spends the time that the RTL frees on area, so
+  its failing paths move between runs, also where their own unit did not
+  change: the streamer's bag limit went from -15.8 ps to -101.8 ps over the
+  operand package and the adder change, which left the streamer as it was.
+  The synthesized block grew by 22,570 cells (2,146 µm²) over the same
+  changes.
+- `make pnr`, the equivalence proofs of its netlists, the gate-level runs and
+  `make coverage` have not been run since the adder and multiplier changes
+  above. The layout table, the rows of the results that name `make pnr`, and
+  the coverage figures are from the sources before them. The adder and the
+  multiplier were compared with their previous RTL by a bounded SAT miter in
+  Yosys over every input once the pipeline had filled, outside the project's
+  targets, besides the vector and unit tests. So were the three leaves before
+  and after they took their operand functions from the package.
 - `make pnr` of build S fails on one step: `ion_merge` laid out alone is
   2.0 ps short of hold at BC, on the path from a final adder's sum register
   through one inverter into a result buffer tile's write data, whose
@@ -296,20 +316,26 @@ changes no real layout.
   It also misses the two branches of the binary32 by bf16 multiplier that
   take a rounding carry out of an all-ones significand, which no build Q test
   of the coverage run reaches.
-- `make synth BUILD_CFG=q` meets
-  1,739 ps by the tool's layout estimate with 91.0 ps to spare, but with ideal
-  clocks and no repair 152 endpoints are below zero, worst -62.7 ps, from a
-  merge node's error sum into its compensation adder's alignment, then the
-  read tracker's prefetch pointer into a buffer tile's read address
-  (-58.9 ps), a dequantizer adder's last stage (-17.5 ps), the read tracker's
-  release slot (-9.4 ps) and the version manager's pick (-5.3 ps). The binary32
-  by bf16 multiplier takes four stages for this, and its thinnest margin is
-  6.4 ps, from the rounding decision into the remainder in the accumulator
-  lanes.
+- `make synth BUILD_CFG=q` meets 1,739 ps by the tool's layout estimate with
+  62.0 ps to spare, but with ideal clocks and no repair 8 endpoints are below
+  zero, worst -32.3 ps, all in the streamer and the fetch unit: the
+  streamer's rows left (-32.3 ps), its metadata fetch address (-25.7 ps) and
+  beat count (-1.9 ps), the fetch unit's completion address (-21.6 ps), and
+  the streamer's address stage (-14.0 ps). The thinnest margin of the
+  arithmetic is 62.4 ps, in a dequantizer adder's second stage. The paths
+  that were worst before the adder and multiplier changes now have a merge
+  node's error sum into its compensation adder's alignment at 347.2 ps (from
+  -62.7 ps), a dequantizer adder's last stage at 208.7 ps (from -17.5 ps) and
+  the multiplier's rounding decision into its remainder at 769.0 ps (from
+  6.4 ps), because its last stage now reads an all-ones flag that the stage
+  before registers.
 - The dequantizer takes its output ready from the accumulator in the same
   cycle, into its credit count and input queue, so the accumulator's input
   decision and the dequantizer's issue form one combinational path. It is not
-  among the worst paths of the synthesis above.
+  among the worst paths of the synthesis above, but a synthesis of build Q
+  with only the adder's exponent differences changed showed it at -282.2 ps
+  with ideal clocks, from the output queue's level into the accumulator's
+  input registers.
 - When a bfloat16 row is followed by a Q8 row whose dimension is a multiple
   of 32, the dequantizer can lose one group cycle at the boundary, because a
   bfloat16 row leaves its input queue no lead to hide the scale beat in
