@@ -32,12 +32,14 @@ module ion_ctrl_fetch
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned DescLow = 6;
   localparam int unsigned CplLow = 5;
+  localparam int unsigned CplSplit = CplLow + SeqWidth;
   localparam int unsigned PageLow = 12;
   localparam int unsigned PageDescWidth = PageLow - DescLow;
   localparam int unsigned RoomWidth = SeqWidth + 1;
   localparam logic [1:0] ModeInvalid = 2'd3;
 
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [AddrWidth-1:CplSplit] cpl_upper_t;
   typedef logic [RoomWidth-1:0] room_t;
 
   typedef struct packed {
@@ -45,6 +47,7 @@ module ion_ctrl_fetch
     logic [SeqWidth-1:0]       seq;
     count_t                    count;
     logic [AddrWidth-1:CplLow] cpl;
+    logic [AddrWidth-1:CplLow] cpl_next;
   } read_info_t;
 
   typedef struct packed {
@@ -76,6 +79,7 @@ module ion_ctrl_fetch
   logic       [       SeqWidth-1:0] seq_q;
   logic       [AddrWidth-1:DescLow] base_q;
   logic       [ AddrWidth-1:CplLow] cpl_base_q;
+  cpl_upper_t                       cpl_upper_q;
   room_t                            ring_room_q;
   count_t                           count_q;
   logic       [      AddrWidth-1:0] ar_addr_q;
@@ -117,6 +121,8 @@ module ion_ctrl_fetch
   logic                             low_err_q;
   logic       [       SeqWidth-1:0] desc_seq;
   logic       [ AddrWidth-1:CplLow] desc_cpl;
+  logic       [         SeqWidth:0] cpl_low_sum;
+  logic       [ AddrWidth-1:CplLow] cpl_sum;
   logic       [ AddrWidth-1:CplLow] cpl_next;
   logic                             desc_done;
   logic                             desc_err;
@@ -213,6 +219,15 @@ module ion_ctrl_fetch
 
   assign ar_fire = desc_ar_valid_o && desc_ar_ready_i;
 
+  // Add the index into the low part of the completion base
+  // The upper part is taken as loaded or, on a carry, as loaded plus one, so
+  // that the carry does not run on through it.
+  assign cpl_low_sum = {1'b0, cpl_base_q[CplSplit-1:CplLow]} + {1'b0, index_q};
+  assign cpl_sum = {
+    cpl_low_sum[SeqWidth] ? cpl_upper_q : cpl_base_q[AddrWidth-1:CplSplit],
+    cpl_low_sum[SeqWidth-1:0]
+  };
+
   // Turn state machine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +239,7 @@ module ion_ctrl_fetch
       seq_q       <= '0;
       base_q      <= '0;
       cpl_base_q  <= '0;
+      cpl_upper_q <= '0;
       ring_room_q <= '0;
       count_q     <= '0;
       ar_addr_q   <= '0;
@@ -247,6 +263,7 @@ module ion_ctrl_fetch
             seq_q       <= cons_q[ring_q];
             base_q      <= ring_desc_base_i[ring_q][AddrWidth-1:DescLow];
             cpl_base_q  <= ring_cpl_base_i[ring_q][AddrWidth-1:CplLow];
+            cpl_upper_q <= ring_cpl_base_i[ring_q][AddrWidth-1:CplSplit] + cpl_upper_t'(1);
             ring_room_q <= setup_ring_room;
             count_q     <= setup_count;
           end
@@ -254,7 +271,7 @@ module ion_ctrl_fetch
         StAddr: begin
           state_q   <= StIssue;
           ar_addr_q <= {base_q + (AddrWidth - DescLow)'(index_q), DescLow'(0)};
-          ar_cpl_q  <= cpl_base_q + (AddrWidth - CplLow)'(index_q);
+          ar_cpl_q  <= cpl_sum;
         end
         StIssue: begin
           if (desc_ar_ready_i) begin
@@ -306,11 +323,12 @@ module ion_ctrl_fetch
   end
 
   // Outstanding reads
-  assign info_push     = ar_fire;
-  assign info_in.ring  = ring_q;
-  assign info_in.seq   = seq_q;
-  assign info_in.count = count_q;
-  assign info_in.cpl   = ar_cpl_q;
+  assign info_push        = ar_fire;
+  assign info_in.ring     = ring_q;
+  assign info_in.seq      = seq_q;
+  assign info_in.count    = count_q;
+  assign info_in.cpl      = ar_cpl_q;
+  assign info_in.cpl_next = ar_cpl_q + (AddrWidth - CplLow)'(1);
 
   ion_fifo #(
       .data_t(read_info_t),
@@ -329,13 +347,14 @@ module ion_ctrl_fetch
 
   // Pair the two beats of each descriptor
   assign desc_done = desc_r_valid_i && beat_high_q;
-  assign info_pop = desc_done && (desc_num_q + count_t'(1) == info.count);
-  assign desc_seq = (desc_num_q == '0) ? info.seq : seq_run_q;
-  assign desc_cpl = (desc_num_q == '0) ? info.cpl : cpl_run_q;
+  assign info_pop  = desc_done && (desc_num_q + count_t'(1) == info.count);
+  assign desc_seq  = (desc_num_q == '0) ? info.seq : seq_run_q;
+  assign desc_cpl  = (desc_num_q == '0) ? info.cpl : cpl_run_q;
 
-  // Step both completion addresses ahead of the select, which keeps it off the carry chain
-  assign cpl_next  = (desc_num_q == '0) ? info.cpl + (AddrWidth - CplLow)'(1) :
-      cpl_run_q + (AddrWidth - CplLow)'(1);
+  // Take a read's first next completion address from its own entry
+  // It is stepped when the read is queued, so that no carry chain follows the
+  // queue's read select.
+  assign cpl_next  = (desc_num_q == '0) ? info.cpl_next : cpl_run_q + (AddrWidth - CplLow)'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
