@@ -93,8 +93,11 @@ module ion_stream_addr
     end
   end
 
+  // Load the item whenever the stage may take one, valid or not
+  // The stage's valid flag says whether it holds an item, and the load enable
+  // then stays off the walk's late decision to send one.
   always_ff @(posedge clk) begin
-    if (item_valid_i && item_ready_o) begin
+    if (item_ready_o) begin
       s1 <= item_i;
     end
   end
