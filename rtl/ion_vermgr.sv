@@ -122,8 +122,11 @@ module ion_vermgr
   logic          [    Jobs-1:0] drop_candidates;
   logic          [    Jobs-1:0] upper_candidates;
   logic                         upper_found;
+  logic          [    Jobs-1:0] upper_above;
+  logic          [    Jobs-1:0] wrap_above;
   logic          [    Jobs-1:0] upper_pick;
   logic          [    Jobs-1:0] wrap_pick;
+  logic          [    Jobs-1:0] pick_above;
   table_t                       upper_table;
   table_t                       wrap_table;
   gen_t                         upper_gen;
@@ -485,7 +488,9 @@ module ion_vermgr
   // AND-OR rather than a rotate and encode. The slots above the last pick and the wrapped search
   // each find their lowest slot and its version side by side, and only the choice between the two
   // waits for the upper search. The mask holds no bit at or below the last pick, so the upper
-  // search leaves out the last pick without looking at it.
+  // search leaves out the last pick without looking at it. The slots above a search's lowest
+  // candidate are the slots above all its candidates, so the next mask comes from the same
+  // prefix as the pick.
   function automatic logic [Jobs-1:0] slots_above(input logic [Jobs-1:0] bits);
     logic [Jobs-1:0] above;
     above = bits << 1;
@@ -498,9 +503,12 @@ module ion_vermgr
   assign drop_candidates  = drop_pending_q & ~(pick_valid_q ? pick_onehot_q : '0);
   assign upper_candidates = drop_pending_q & upper_mask_q;
   assign upper_found      = (upper_candidates != '0);
-  assign upper_pick       = upper_candidates & ~slots_above(upper_candidates);
-  assign wrap_pick        = drop_candidates & ~slots_above(drop_candidates);
+  assign upper_above      = slots_above(upper_candidates);
+  assign wrap_above       = slots_above(drop_candidates);
+  assign upper_pick       = upper_candidates & ~upper_above;
+  assign wrap_pick        = drop_candidates & ~wrap_above;
   assign pick             = upper_found ? upper_pick : wrap_pick;
+  assign pick_above       = upper_found ? upper_above : wrap_above;
   assign pick_found       = (drop_candidates != '0);
 
   always_comb begin
@@ -531,7 +539,7 @@ module ion_vermgr
         pick_onehot_q <= pick;
         pick_table_q <= pick_table;
         pick_gen_q <= pick_gen;
-        upper_mask_q <= slots_above(pick);
+        upper_mask_q <= pick_above;
       end
     end
   end
