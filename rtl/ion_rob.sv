@@ -109,7 +109,6 @@ module ion_rob
   lane_t                                 lane_q             [ Ids];
   beat_t                                 beat_q             [ Ids];
   tag_t                                  r_tag;
-  beat_t                                 r_beat;
   slot_t                                 r_slot;
   logic                                  r_last;
   logic                                  r_err;
@@ -244,12 +243,26 @@ module ion_rob
 
   // Find the tag and beat of a returning beat
   // Tag t uses ID t mod 16, so the oldest outstanding tag of an ID is its
-  // lane counter above the ID bits.
+  // lane counter above the ID bits. Every ID's slot and last-beat flag are
+  // formed from its own counters ahead of the ID select, which leaves only
+  // the select between the returning ID and the write register. The slots
+  // are kept nets, or synthesis shares one adder behind the select.
+  (* keep *)
+  slot_t           id_slot [Ids];
+  logic  [Ids-1:0] id_last;
+
+  for (genvar id = 0; id < Ids; id++) begin : gen_id_slot
+    tag_t id_tag;
+
+    assign id_tag      = {lane_q[id], id_index_t'(id)};
+    assign id_slot[id] = tag_base_q[id_tag] + slot_t'(beat_q[id]);
+    assign id_last[id] = (beat_q[id] == tag_last_beat_q[id_tag]);
+  end
+
   assign r_id   = row_r_i.id[IdIndexWidth-1:0];
   assign r_tag  = {lane_q[r_id], r_id};
-  assign r_beat = beat_q[r_id];
-  assign r_slot = tag_base_q[r_tag] + slot_t'(r_beat);
-  assign r_last = (r_beat == tag_last_beat_q[r_tag]);
+  assign r_slot = id_slot[r_id];
+  assign r_last = id_last[r_id];
   assign r_err  = (row_r_i.resp == RespSlvErr) || (row_r_i.resp == RespDecErr);
 
   // Advance the per-ID counters
