@@ -52,19 +52,23 @@ export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN = 20
 
 # Hold at the register-file tiles
-# Hold repair times the tiles' clock pins with 50 ps of hold uncertainty, the
-# SDC's 10 ps and 40 ps more, and the routed layout is timed with the SDC's
-# alone. Global-route estimates make the long wires into the tiles' data and
-# address pins slower than they route, and read hold there up to 34 ps better
-# at BC than the routed layout, so a path that repair left at zero slack
-# ended 2 ps short, and a 10 ps margin on every endpoint was not enough. Registers get no margin, because their
+# The repair after global routing times the tiles' clock pins with 50 ps of
+# hold uncertainty, the SDC's 10 ps and 40 ps more, and the routed layout is
+# timed with the SDC's alone. Global-route estimates make the long wires into
+# the tiles' data and address pins slower than they route, and read hold
+# there up to 34 ps better at BC than the routed layout, so a path that
+# repair left at zero slack ended 2 ps short, and a 10 ps margin on every
+# endpoint was not enough. The clock tree step's repair gets no such margin,
+# because its padding on placement estimates cost setup on paths that share
+# a driver with the tiles. Registers get none either, because their
 # endpoints that repair left near zero gained hold in routing.
 export ION_TILE_HOLD_UNCERTAINTY = 50
 
 # Hooks
-# The clock tree step starts timing the reset and sets the tiles' hold
-# margin, the global route step takes that margin back, and the final report
-# adds the slack of each corner and the routed net count.
-export PRE_CTS_TCL           = $(ION_SYN_DIR)/ion_layout_cts.tcl
-export POST_GLOBAL_ROUTE_TCL = $(ION_SYN_DIR)/ion_layout_grt.tcl
-export POST_FINAL_REPORT_TCL = $(ION_SYN_DIR)/ion_layout_signoff.tcl
+# The clock tree step starts timing the reset, the global route step pads
+# hold at the tiles for its repair and takes that margin back, and the final
+# report adds the slack of each corner and the routed net count.
+export PRE_CTS_TCL            = $(ION_SYN_DIR)/ion_layout_reset.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(ION_SYN_DIR)/ion_layout_grt_pre.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(ION_SYN_DIR)/ion_layout_grt_post.tcl
+export POST_FINAL_REPORT_TCL  = $(ION_SYN_DIR)/ion_layout_signoff.tcl
