@@ -181,16 +181,22 @@ report, its log or the flow's metrics. Slack is taken after 50 ps of setup and
 10 ps of hold uncertainty, which the SDC holds back for clock jitter and
 on-chip variation that the flow does not model. Layout repair also aims at
 20 ps of setup slack, because detailed routing took up to 13 ps from
-paths that repair had left at zero. The target is no negative setup or hold
-slack at either corner.
+paths that repair had left at zero. The repair after global routing times
+hold at the register-file tiles with 40 ps more uncertainty than the SDC,
+because global-route estimates read hold at the tiles' pins up to 34 ps
+better than the routed layout. The routed layout is timed with the SDC's
+figures alone. The target is no negative setup or hold slack at either
+corner. The rows of `ion_merge`, and of `ion_accum` and `ion_rob` in build Q,
+come from their own step targets with that tile margin, and the other rows
+were laid out before it.
 
 | Design | Build | Cells | Macros | Cell area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed netlist equal to | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | whole block | S | 598,253 | 67 | 95,572 µm² | 47.2% | 113.7 ps | 28.1 ps | 616.2 ps | 1.6 ps | the laid-out netlist (35 s) | `make pnr` (`pnr-ion_top`) |
 | whole block | Q | 767,234 | 67 | 118,213 µm² | 47.2% | 74.5 ps | 35.8 ps | 608.2 ps | 2.4 ps | the laid-out netlist (67 s) | `make pnr BUILD_CFG=q` (`pnr-ion_top_q`) |
-| `ion_merge` | S | 272,686 | 12 | 35,994 µm² | 49.2% | 44.3 ps | 33.5 ps | 274.9 ps | -2.0 ps | the RTL (254 s) | `make pnr` (`pnr-ion_merge`), fails on BC hold |
+| `ion_merge` | S | 273,683 | 12 | 36,079 µm² | 49.3% | 43.9 ps | 33.5 ps | 274.8 ps | 6.9 ps | the RTL (78 s) | `make pnr-ion_merge` |
 | `ion_accum` | S | 177,879 | 32 | 30,751 µm² | 47.9% | 45.0 ps | 21.9 ps | 584.1 ps | 11.0 ps | the RTL (118 s) | `make pnr` (`pnr-ion_accum`) |
-| `ion_accum` | Q | 256,627 | 32 | 41,344 µm² | 48.2% | 45.6 ps | 29.1 ps | 567.1 ps | 8.7 ps | the RTL (170 s) | `make pnr BUILD_CFG=q` (`pnr-ion_accum`) |
+| `ion_accum` | Q | 256,668 | 32 | 41,348 µm² | 48.2% | 45.1 ps | 29.5 ps | 567.2 ps | 8.7 ps | the RTL (89 s) | `make pnr-ion_accum BUILD_CFG=q` |
 | `ion_stream` | S | 82,326 | 0 | 11,103 µm² | 51.5% | 83.0 ps | 59.9 ps | 623.8 ps | 16.1 ps | the RTL (72 s) | `make pnr` (`pnr-ion_stream`) |
 | `ion_stream` | Q | 81,476 | 0 | 11,039 µm² | 51.1% | 130.6 ps | 60.3 ps | 631.1 ps | 19.8 ps | the RTL (72 s) | `make pnr BUILD_CFG=q` (`pnr-ion_stream`) |
 | `ion_ctrl` | S | 70,154 | 0 | 9,623 µm² | 54.0% | 140.7 ps | 66.3 ps | 645.1 ps | 24.6 ps | the RTL (122 s) | `make pnr` (`pnr-ion_ctrl`) |
@@ -199,7 +205,7 @@ slack at either corner.
 | `ion_vermgr` | S | 25,534 | 3 | 4,147 µm² | 50.9% | 63.3 ps | 65.4 ps | 265.5 ps | 24.1 ps | the RTL (50 s) | `make pnr` (`pnr-ion_vermgr`) |
 | `ion_vermgr` | Q | 25,246 | 3 | 4,203 µm² | 50.3% | 44.9 ps | 63.9 ps | 262.3 ps | 23.5 ps | the RTL (14 s) | `make pnr BUILD_CFG=q` (`pnr-ion_vermgr`) |
 | `ion_rob` | S | 22,990 | 20 | 8,153 µm² | 50.3% | 123.0 ps | 63.2 ps | 331.8 ps | 15.2 ps | the RTL (13 s) | `make pnr` (`pnr-ion_rob`) |
-| `ion_rob` | Q | 26,109 | 20 | 8,462 µm² | 50.7% | 11.1 ps | 65.6 ps | 293.4 ps | 6.9 ps | the RTL (7 s) | `make pnr BUILD_CFG=q` (`pnr-ion_rob`) |
+| `ion_rob` | Q | 26,051 | 20 | 8,467 µm² | 50.7% | 22.3 ps | 65.5 ps | 289.5 ps | 20.7 ps | the RTL (5 s) | `make pnr-ion_rob BUILD_CFG=q` |
 | `ion_memport` | S | 10,571 | 0 | 1,137 µm² | 67.9% | 348.9 ps | 31.2 ps | 411.6 ps | 10.5 ps | the RTL (2 s) | `make pnr` (`pnr-ion_memport`) |
 
 Build Q lays out alone `ion_dequant` and the units that its configuration
@@ -235,18 +241,24 @@ changes no real layout.
   shortened earlier for the accumulator lanes, and the merge node path above
   runs through that stage. The synthesis tool spends the time that the RTL
   frees on area, so its failing paths move by up to some 50 ps between runs.
-- `make pnr` of build S fails on one step: `ion_merge` laid out alone is
-  2.0 ps short of hold at BC, on the path from a final adder's sum register
-  through one inverter into a result buffer tile's write data, whose
-  placeholder macro asks 50 ps of hold. Every other step of both builds
-  passes, the whole block of build S included, and the same unit laid out
-  on the build S sources before the build Q integration met hold with
-  1.8 ps. Hold repair works to zero slack, and routing then moves such paths
-  by a few ps. A layout of that unit alone from the same netlist with a
-  10 ps hold margin for repair (`HOLD_SLACK_MARGIN`), run outside
-  `make pnr`, reached a hold slack that rounds to -0.0 ps, so that margin
-  alone does not fix it. Until `make pnr` passes for both builds, no release
-  adding build Q is stated.
+- `make pnr` of both builds has not been run in full since the tile hold
+  margin was added. Before it, `ion_merge` laid out alone was 2.0 ps short of
+  hold at BC, on the path from a final adder's sum register through one
+  inverter into a result buffer tile's write data, whose placeholder macro
+  asks 50 ps of hold. With it, that unit and `ion_accum` and `ion_rob` of
+  build Q pass, but the whole blocks and the other units have not been laid
+  out with it. Until `make pnr` passes for both builds, no release adding
+  build Q is stated.
+- The tile hold margin is 40 ps because routing read hold at the tiles of
+  `ion_merge` up to 34 ps worse than the global-route estimate, over three
+  layouts of that unit. A layout whose routing moves a tile path further fails
+  sign-off on BC hold. The margin acts only in the repair after global
+  routing, so a run that skips that repair (`SKIP_INCREMENTAL_REPAIR`) gets
+  none.
+- In trial layouts of `ion_accum` and `ion_rob` of build Q, routing took up
+  to 28 ps of WC setup slack from paths after global routing, more than the
+  20 ps that repair keeps in hand, so a path that repair leaves at that
+  margin can still fail setup.
 - The gate-level smoke test runs on the block's synthesized netlist with no
   delays, not on a routed netlist. The equivalence proofs let unknown values of
   the reference match anything (`golden_x: dont_care`), because the reference
