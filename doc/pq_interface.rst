@@ -262,9 +262,10 @@ a result count of zero.
 Register map
 ------------
 
-Registers are 32 bits wide at the byte addresses below. Reads of unmapped
-addresses return zero, writes to them and to read-only registers are ignored,
-and every response is OKAY.
+Registers are 32 bits wide at the byte addresses below. An access to an
+unmapped address changes nothing and is answered with SLVERR, a read with zero
+data. A write to a read-only register is ignored and answered with OKAY, as is
+every other access. Byte strobes select the bytes that a write changes.
 
 .. list-table::
    :header-rows: 1

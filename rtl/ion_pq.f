@@ -4,6 +4,7 @@ rtl/lib/ion_ram_1r1w.sv
 rtl/lib/ion_ram_1p.sv
 rtl/lib/ion_fp32_add.sv
 rtl/lib/ion_bf16_mul.sv
+rtl/ion_pq_ctrl_regs.sv
 rtl/ion_pq_ctrl.sv
 rtl/ion_pq_reader.sv
 rtl/ion_pq_lut_build.sv

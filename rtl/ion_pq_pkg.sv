@@ -88,6 +88,7 @@ package ion_pq_pkg;
   localparam int unsigned CplBytes = 32;
   localparam int unsigned ResultBytes = 8;
   localparam int unsigned PageBytes = 4096;
+  localparam int unsigned SizeLogWidth = 5;
 
   // Fixed latencies of the shared leaves
   localparam int unsigned AddLatency = 3;

@@ -8,3 +8,10 @@ lint_off -rule UNUSEDSIGNAL -file "*ion_ram_1r1w.sv" -match "*selected_read_data
 
 // The package also holds register constants that only the testbenches and the header check use
 lint_off -rule UNUSEDPARAM -file "*ion_pkg.sv"
+
+// The PQ engine's abort pulse is named after the ring operation, and Verilator prefixes every
+// generated C++ name, so the word does not clash
+lint_off -rule SYMRSVDWORD -file "*ion_pq_*.sv" -match "*abort*"
+
+// The PQ package also holds register constants that only the testbenches and the header check use
+lint_off -rule UNUSEDPARAM -file "*ion_pq_pkg.sv"
