@@ -8,6 +8,9 @@ rtl/ion_pq_ctrl.sv
 rtl/ion_pq_reader.sv
 rtl/ion_pq_lut_build.sv
 rtl/ion_pq_scan.sv
+rtl/ion_pq_topk_cell.sv
+rtl/ion_pq_topk_list.sv
+rtl/ion_pq_topk_filter.sv
 rtl/ion_pq_topk.sv
 rtl/ion_pq_out.sv
 rtl/ion_pq_memport.sv
