@@ -91,6 +91,8 @@ module tb_pq_topk;
   int unsigned                          dones_checked;
   int unsigned                          items_sent;
   bit                                   quick;
+  int unsigned                          credit_stalls;
+  int unsigned                          waiting_cycles;
   tb_job                                result_job;
   tb_job                                done_job;
   longint unsigned                      want;
@@ -356,7 +358,9 @@ module tb_pq_topk;
       beat.slot = SlotWidth'(job.slot);
       while (!sent) begin
         idle_cycle();
-        if (credits_cover(beat.live) && $urandom_range(99) < beat_rate) begin
+        if (!credits_cover(beat.live)) begin
+          credit_stalls++;
+        end else if ($urandom_range(99) < beat_rate) begin
           scored_valid = 1'b1;
           scored       = beat;
           for (int unsigned queue = 0; queue < ItemSlots; queue++) begin
@@ -533,6 +537,14 @@ module tb_pq_topk;
           slot_busy[slot]      = 1'b0;
         end
       end
+    end
+  end
+
+  // Cover: a later job's candidates wait in the queues behind a drain or
+  // clear, read from the design for this count only
+  always @(posedge clk) begin
+    if (rst_n && u_dut.token_head_valid && (u_dut.queue_out_valid & u_dut.at_mark) != '0) begin
+      waiting_cycles++;
     end
   end
 
@@ -858,7 +870,16 @@ module tb_pq_topk;
                      failed_status()
                      ));
     end
+    credit_stalls  = 0;
+    waiting_cycles = 0;
     run_jobs("held drains", jobs);
+    $display(
+        "[tb_pq_topk] %0d cycles with a later job waiting in the queues, %0d beats held for credits",
+        waiting_cycles, credit_stalls);
+    check(waiting_cycles > 1000, $sformatf(
+          "held drains: later jobs waited only %0d cycles", waiting_cycles));
+    check(credit_stalls > 1000, $sformatf(
+          "held drains: beats waited for credits only %0d times", credit_stalls));
     finish_case("held drains", errors_before, checks_before);
 
     // Improving order, so that every item passes the filter
