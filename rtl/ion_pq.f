@@ -1,4 +1,5 @@
 rtl/ion_pq_pkg.sv
+rtl/ion_pq_reader_pkg.sv
 rtl/lib/ion_fifo.sv
 rtl/lib/ion_ram_1r1w.sv
 rtl/lib/ion_ram_1p.sv
@@ -6,6 +7,9 @@ rtl/lib/ion_fp32_add.sv
 rtl/lib/ion_bf16_mul.sv
 rtl/ion_pq_ctrl_regs.sv
 rtl/ion_pq_ctrl.sv
+rtl/ion_pq_reader_seg.sv
+rtl/ion_pq_reader_issue.sv
+rtl/ion_pq_reader_release.sv
 rtl/ion_pq_reader.sv
 rtl/ion_pq_lut_build.sv
 rtl/ion_pq_scan.sv
