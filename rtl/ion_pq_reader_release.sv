@@ -94,6 +94,9 @@ module ion_pq_reader_release
   // Release
   len_t                                  read_beat_q;
   buf_addr_t                             read_addr_q;
+  buf_addr_t                             read_next_q;
+  buf_addr_t                             next_read_addr;
+  logic                                  arrived_q;
   pq_shape_t                             head_shape;
   pq_status_t                            head_status;
   logic                                  head_token;
@@ -307,7 +310,7 @@ module ion_pq_reader_release
   assign head_token  = (head.kind == KindEnd);
   assign head_codes  = (head.kind == KindCodes);
   assign bubble      = (head_status != '0);
-  assign arrived     = written_q[read_addr_q];
+  assign arrived     = arrived_q;
   assign burst_end   = (read_beat_q == head.len);
   assign live_mask   = live_slots(head_shape.sub);
 
@@ -334,9 +337,26 @@ module ion_pq_reader_release
     if (!rst_n) begin
       read_beat_q <= '0;
       read_addr_q <= '0;
+      read_next_q <= buf_addr_t'(1);
     end else if (free_slot) begin
       read_beat_q <= burst_end ? '0 : read_beat_q + len_t'(1);
-      read_addr_q <= read_addr_q + buf_addr_t'(1);
+      read_addr_q <= read_next_q;
+      read_next_q <= read_next_q + buf_addr_t'(1);
+    end
+  end
+
+  // Look up whether the next slot to release holds its beat, a cycle ahead
+  // The flag of the current slot and of the one after it are read from
+  // registers, so the release decision waits on neither lookup. A beat
+  // written at this edge is caught by its address.
+  assign next_read_addr = free_slot ? read_next_q : read_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived_q <= 1'b0;
+    end else begin
+      arrived_q <= (free_slot ? written_q[read_next_q] : written_q[read_addr_q])
+                   || (write_valid_q && write_addr_q == next_read_addr);
     end
   end
 
@@ -509,6 +529,13 @@ module ion_pq_reader_release
   else $error("ion_pq_reader_release: RLAST of tag %0d disagrees with its length", r_tag);
 
   // Release is in issue order, only of beats that arrived
+  ion_pq_reader_release_arrived_ahead :
+  assert property (arrived_q == written_q[read_addr_q] && read_next_q == read_addr_q + 1'b1)
+  else
+    $error(
+        "ion_pq_reader_release: arrival flag of slot %0d disagrees with the buffer", read_addr_q
+    );
+
   ion_pq_reader_release_arrived :
   assert property (free_slot |-> written_q[read_addr_q] && !head_token)
   else $error("ion_pq_reader_release: slot %0d released before its beat arrived", read_addr_q);
