@@ -142,6 +142,7 @@ module tb_pq_reader;
     pq_status_t         err_bits;
     bit                 token_seen;
     int                 token_edge;
+    pq_status_t         token_status;
     bit                 freed;
 
     function new(int unsigned number);
@@ -354,6 +355,7 @@ module tb_pq_reader;
   int unsigned               stat_writes;
   int unsigned               stat_max_reserved;
   int unsigned               stat_after_mark;
+  int unsigned               stat_gate_waits;
   int                        last_activity;
 
   // Report a failed check
@@ -665,8 +667,9 @@ module tb_pq_reader;
     end else if (j.job.status == '0) begin
       stat_bubble_jobs++;
     end
-    j.token_seen = 1'b1;
-    j.token_edge = at;
+    j.token_seen   = 1'b1;
+    j.token_edge   = at;
+    j.token_status = tag.status;
     stat_tokens++;
     free_due.push_back(at + int'(rand_range(knobs.free_min, knobs.free_max)));
     free_job.push_back(j.number);
@@ -856,6 +859,12 @@ module tb_pq_reader;
     for (int unsigned queue = 0; queue < ItemSlots; queue++) begin
       credit_avail[queue] += credit_lag[queue];
       credit_lag[queue] = credit_return[queue];
+    end
+    if (lut_pending && rel_ptr < jobs.size() && jobs[rel_ptr].taken
+        && jobs[rel_ptr].rel_next < jobs[rel_ptr].beats.size()
+        && jobs[rel_ptr].beats[jobs[rel_ptr].rel_next].kind == KindCodes
+        && jobs[rel_ptr].beats[jobs[rel_ptr].rel_next].arrived >= 0) begin
+      stat_gate_waits++;
     end
     if (lut_done) begin
       lut_pending   = 1'b0;
@@ -1559,6 +1568,7 @@ module tb_pq_reader;
     stat_writes = 0;
     stat_max_reserved = 0;
     stat_after_mark = 0;
+    stat_gate_waits = 0;
   endfunction
 
   task automatic apply_reset(input int unsigned cycles);
@@ -1783,6 +1793,9 @@ module tb_pq_reader;
     knobs.lut_done_min = 300;
     knobs.lut_done_max = 800;
     add_jobs(6);
+    wait_done();
+    check(stat_gate_waits > 1000, $sformatf(
+          "code beats waited for lut_done in only %0d cycles", stat_gate_waits));
     end_case();
   endtask
 
@@ -1901,6 +1914,11 @@ module tb_pq_reader;
     repeat (5) @(negedge clk);
     void'(add_job(shaped_job(64, 16, 2, 40)));
     void'(add_job(shaped_job(64, 8, 1, 30)));
+    wait_done();
+    check(j.token_seen && j.token_status.aborted && j.job.status == '0, $sformatf(
+          "job %0d was not aborted at its %s", j.number, where));
+    check(jobs[jobs.size()-1].token_seen && jobs[jobs.size()-1].token_status == '0,
+          "job after the abort did not complete cleanly");
   endtask
 
   task automatic case_abort_seg();
@@ -2008,6 +2026,10 @@ module tb_pq_reader;
       end
     join_none
     abort_when("second job's codebook", j, cond);
+    check(
+        jobs[0].token_status == '0 && jobs[2].token_status.aborted && jobs[3].token_status.aborted,
+        "abort reached a job past its end token or missed a held one");
+    check(jobs[4].job.status.aborted, "job waiting at the queue was not marked aborted");
     end_case();
   endtask
 
