@@ -4,9 +4,13 @@ rtl/lib/ion_ram_1r1w.sv
 rtl/lib/ion_ram_1p.sv
 rtl/lib/ion_fp32_add.sv
 rtl/lib/ion_bf16_mul.sv
+rtl/lib/ion_bf16_mul2.sv
 rtl/ion_pq_ctrl.sv
 rtl/ion_pq_reader.sv
+rtl/ion_pq_lut_lane.sv
+rtl/ion_pq_lut_tree.sv
 rtl/ion_pq_lut_build.sv
+rtl/ion_pq_scan_tree.sv
 rtl/ion_pq_scan.sv
 rtl/ion_pq_topk.sv
 rtl/ion_pq_out.sv
