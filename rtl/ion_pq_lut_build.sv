@@ -31,9 +31,9 @@ module ion_pq_lut_build
   // An entry of 32 terms spans two beats and the tree's fifth level
   localparam logic [SpanWidth-1:0] LongSpan = SpanWidth'(5);
 
-  // Acceptance to the write on lut_wr: input register, lane, tree of five
-  // adder levels, write register
-  localparam int unsigned LaneLatency = MulLatency + AddLatency;
+  // Acceptance to the write on lut_wr: input register, lane with its term
+  // register, tree of five adder levels, write register
+  localparam int unsigned LaneLatency = MulLatency + AddLatency + 1;
   localparam int unsigned TreeLatency = 5 * AddLatency;
   localparam int unsigned BuildLatency = 1 + LaneLatency + TreeLatency + 1;
 
@@ -129,10 +129,12 @@ module ion_pq_lut_build
   assign accept         = in_valid && in_ready;
 
   // Load the query
+  // A query beat is never held, so its write does not wait for in_ready,
+  // whose end token count would otherwise reach every query flop.
   elem_t [QueryBeats-1:0][Lanes-1:0] query_q;
 
   always_ff @(posedge clk) begin
-    if (accept && is_query) begin
+    if (in_valid && live_q && is_query) begin
       query_q[tag.beat[ChunkWidth-1:0]] <= in_beat.data;
     end
   end
@@ -161,11 +163,18 @@ module ion_pq_lut_build
   end
 
   // Register the lane operands
+  // The operands load in every cycle, because an enable from the handshake
+  // would reach hundreds of flops late in the cycle. The first multiplier's
+  // operand is picked here, so that the metric does not fan out ahead of it.
   logic              stage_valid_q;
   logic              stage_l2_q;
   ctl_t              stage_ctl_q;
+  elem_t [Lanes-1:0] beat_query;
   elem_t [Lanes-1:0] stage_query_q;
   elem_t [Lanes-1:0] stage_centroid_q;
+  elem_t [Lanes-1:0] stage_factor_q;
+
+  assign beat_query = query_q[beat_ctl.chunk];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,12 +185,11 @@ module ion_pq_lut_build
   end
 
   always_ff @(posedge clk) begin
-    if (accept && is_codebook) begin
-      stage_l2_q       <= (tag.shape.metric == MetricL2);
-      stage_ctl_q      <= beat_ctl;
-      stage_query_q    <= query_q[beat_ctl.chunk];
-      stage_centroid_q <= in_beat.data;
-    end
+    stage_l2_q       <= (tag.shape.metric == MetricL2);
+    stage_ctl_q      <= beat_ctl;
+    stage_query_q    <= beat_query;
+    stage_centroid_q <= in_beat.data;
+    stage_factor_q   <= (tag.shape.metric == MetricL2) ? in_beat.data : beat_query;
   end
 
   // Element lanes
@@ -198,6 +206,7 @@ module ion_pq_lut_build
           .rst_n      (rst_n),
           .in_valid   (stage_valid_q),
           .in_l2      (stage_l2_q),
+          .in_factor  (stage_factor_q[lane]),
           .in_query   (stage_query_q[lane]),
           .in_centroid(stage_centroid_q[lane]),
           .in_side    (stage_ctl_q),
@@ -213,6 +222,7 @@ module ion_pq_lut_build
           .rst_n      (rst_n),
           .in_valid   (stage_valid_q),
           .in_l2      (stage_l2_q),
+          .in_factor  (stage_factor_q[lane]),
           .in_query   (stage_query_q[lane]),
           .in_centroid(stage_centroid_q[lane]),
           .in_side    (1'b0),

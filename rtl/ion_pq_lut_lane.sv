@@ -7,6 +7,7 @@ module ion_pq_lut_lane #(
     input  logic         rst_n,
     input  logic         in_valid,
     input  logic         in_l2,
+    input  logic  [15:0] in_factor,
     input  logic  [15:0] in_query,
     input  logic  [15:0] in_centroid,
     input  side_t        in_side,
@@ -28,8 +29,8 @@ module ion_pq_lut_lane #(
   } lane_side_t;
 
   // Multiply
-  // The first multiplier forms q * c for inner product and c * c for L2, the
-  // second -2qc for L2 only.
+  // The first multiplier forms q * c for inner product and c * c for L2, so
+  // its factor is q or c by the metric. The second forms -2qc for L2 only.
   lane_side_t product_side_in;
   lane_side_t product_side;
   logic       product_valid;
@@ -46,7 +47,7 @@ module ion_pq_lut_lane #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
-      .a        (in_l2 ? in_centroid : in_query),
+      .a        (in_factor),
       .b        (in_centroid),
       .in_side  (product_side_in),
       .out_valid(product_valid),
@@ -69,6 +70,7 @@ module ion_pq_lut_lane #(
   );
 
   // Add the L2 term
+  logic       sum_valid;
   lane_side_t sum_side;
   word_t      sum;
 
@@ -81,7 +83,7 @@ module ion_pq_lut_lane #(
       .a        (product),
       .b        (doubled),
       .in_side  (product_side),
-      .out_valid(out_valid),
+      .out_valid(sum_valid),
       .sum      (sum),
       .out_side (sum_side)
   );
@@ -97,9 +99,21 @@ module ion_pq_lut_lane #(
     end
   end
 
-  // Select the term
-  assign term     = sum_side.l2 ? sum : product_delay[AddLatency-1];
-  assign out_side = sum_side.side;
+  // Register the term
+  // The metric select fans out to every bit of the term, so it is kept out
+  // of the path into the first tree adder.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    term     <= sum_side.l2 ? sum : product_delay[AddLatency-1];
+    out_side <= sum_side.side;
+  end
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
