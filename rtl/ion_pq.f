@@ -5,6 +5,7 @@ rtl/lib/ion_ram_1p.sv
 rtl/lib/ion_fp32_add.sv
 rtl/lib/ion_bf16_mul.sv
 rtl/lib/ion_bf16_mul2.sv
+rtl/ion_pq_ctrl_regs.sv
 rtl/ion_pq_ctrl.sv
 rtl/ion_pq_reader.sv
 rtl/ion_pq_lut_lane.sv
@@ -12,6 +13,9 @@ rtl/ion_pq_lut_tree.sv
 rtl/ion_pq_lut_build.sv
 rtl/ion_pq_scan_tree.sv
 rtl/ion_pq_scan.sv
+rtl/ion_pq_topk_cell.sv
+rtl/ion_pq_topk_list.sv
+rtl/ion_pq_topk_filter.sv
 rtl/ion_pq_topk.sv
 rtl/ion_pq_out.sv
 rtl/ion_pq_memport.sv
