@@ -42,6 +42,32 @@ UNIT_FILES = [
     ("rtl/lib/ion_fp32_bf16_mul.sv", "arith", "test-fp32-bf16-mul", False),
 ]
 
+# PQ retrieval engine: RTL files by unit, as above. The control unit and the
+# output unit have no testbench of their own, so their rows name the top-level
+# test that runs them, and the memory port is tested with the reader.
+PQ_UNIT_FILES = [
+    ("rtl/ion_pq_ctrl.sv", "pq_ctrl", "pq-random", True),
+    ("rtl/ion_pq_ctrl_regs.sv", "pq_ctrl", "pq-random", True),
+    ("rtl/ion_pq_reader.sv", "pq_reader", "test-pq-reader", True),
+    ("rtl/ion_pq_reader_seg.sv", "pq_reader", "test-pq-reader", True),
+    ("rtl/ion_pq_reader_issue.sv", "pq_reader", "test-pq-reader", True),
+    ("rtl/ion_pq_reader_release.sv", "pq_reader", "test-pq-reader", True),
+    ("rtl/ion_pq_memport.sv", "pq_memport", "test-pq-reader", True),
+    ("rtl/ion_pq_lut_build.sv", "pq_lut", "test-pq-lut", True),
+    ("rtl/ion_pq_lut_lane.sv", "pq_lut", "test-pq-lut", False),
+    ("rtl/ion_pq_lut_tree.sv", "pq_lut", "test-pq-lut", False),
+    ("rtl/ion_pq_scan.sv", "pq_scan", "test-pq-lut", True),
+    ("rtl/ion_pq_scan_tree.sv", "pq_scan", "test-pq-lut", False),
+    ("rtl/ion_pq_topk.sv", "pq_topk", "test-pq-topk", True),
+    ("rtl/ion_pq_topk_filter.sv", "pq_topk", "test-pq-topk", False),
+    ("rtl/ion_pq_topk_list.sv", "pq_topk", "test-pq-topk", True),
+    ("rtl/ion_pq_topk_cell.sv", "pq_topk", "test-pq-topk", False),
+    ("rtl/ion_pq_out.sv", "pq_out", "pq-random", True),
+]
+PQ_PACKAGES = ["rtl/ion_pq_pkg.sv", "rtl/ion_pq_reader_pkg.sv"]
+PQ_FILE_LIST = "rtl/ion_pq.f"
+PQ_TOP = "ion_pq_top"
+
 # Build Q: files that only build Q compiles, the test that runs each unit in
 # build Q, and the top and file list that a Q mutant must build with
 QUANT_ONLY_FILES = {"rtl/ion_dequant.sv", "rtl/lib/ion_fp32_bf16_mul.sv"}
@@ -542,9 +568,12 @@ def shuffled(candidates, seed, work):
     return order
 
 
-def builds(root, path, number, new_text, work, quant=False):
+def builds(root, path, number, new_text, work, quant=False, block="gather"):
     """Check with the lint front end that the design builds with one mutant."""
-    if quant:
+    if block == "pq":
+        sources = flist.read(PQ_FILE_LIST, root)
+        top = PQ_TOP
+    elif quant:
         sources = flist.read(QUANT_FILE_LIST, root)
         top = QUANT_TOP
     else:
@@ -595,6 +624,9 @@ def main():
                         "or line by line as line_is_control does")
     parser.add_argument("--prefix", default="m", help="letter that starts each new id")
     parser.add_argument("--title", default="Mutant table", help="first line of a new table")
+    parser.add_argument("--block", choices=["gather", "pq"], default="gather",
+                        help="draw from the gather engine's units or from the PQ retrieval "
+                        "engine's, which builds alone from its own file list")
     parser.add_argument("--quant", action="store_true",
                         help="draw from the build Q logic of the files only, run by each unit's "
                         "build Q test")
@@ -607,15 +639,19 @@ def main():
     print(f"draw: {len(rows)} rows in {args.table}, drawing {args.count} with seed {args.seed}")
 
     # Pick the files
-    unit_files = UNIT_FILES
+    if args.block == "pq" and args.quant:
+        print("draw: FAILED: the PQ retrieval engine has no build Q logic")
+        return 1
+    block_files = PQ_UNIT_FILES if args.block == "pq" else UNIT_FILES
+    unit_files = block_files
     if args.files:
-        known = {entry[0] for entry in UNIT_FILES}
+        known = {entry[0] for entry in block_files}
         unknown = [path for path in args.files if path not in known]
         if unknown:
             print(f"draw: FAILED: {' '.join(unknown)} not in the unit list")
             return 1
-        unit_files = [entry for entry in UNIT_FILES if entry[0] in args.files]
-    vectors, enums, bit_fields = type_names(PACKAGES)
+        unit_files = [entry for entry in block_files if entry[0] in args.files]
+    vectors, enums, bit_fields = type_names(PQ_PACKAGES if args.block == "pq" else PACKAGES)
 
     # Collect the logic lines
     files = {}
@@ -670,7 +706,7 @@ def main():
                         new_text = operator(text)
                     if new_text is None or new_text == text:
                         continue
-                    if not builds(root, path, number, new_text, work, args.quant):
+                    if not builds(root, path, number, new_text, work, args.quant, args.block):
                         print(f"draw: {path}:{number} {name} does not build, next operator")
                         continue
                     test = RAM_MACRO_TEST if number in info["macro"] else info["test"]
