@@ -30,15 +30,18 @@ $(VENV)/.installed:
 		--disable-pip-version-check --no-input $(PYTHON_PACKAGES)
 	touch $@
 
-# Both builds are checked, and either one failing fails the target. Build Q
-# is elaborated through ion_top_q, which sets the top's configuration, because
-# the tools take no structure value for a parameter on their command lines.
+# Both builds of the gather engine and the PQ retrieval engine are checked,
+# and any one failing fails the target. Build Q is elaborated through
+# ion_top_q, which sets the top's configuration, because the tools take no
+# structure value for a parameter on their command lines.
 lint:
 	@failed=0; \
 	echo "lint: build S, top ion_top"; \
 	$(call LINT_RUN,rtl/ion_s.f,ion_top,rtl/lint.vlt) || failed=1; \
 	echo "lint: build Q, top ion_top_q"; \
 	$(call LINT_RUN,rtl/ion_q.f,ion_top_q,rtl/lint.vlt) || failed=1; \
+	echo "lint: PQ retrieval engine, top ion_pq_top"; \
+	$(call LINT_RUN,rtl/ion_pq.f,ion_pq_top,rtl/lint.vlt) || failed=1; \
 	exit $$failed
 
 # Run every test in parallel, continuing past failures; TESTS_LATE run after
@@ -77,6 +80,8 @@ elab:
 	$(call ELAB_RUN,rtl/ion_s.f,ion_top,$(BUILD)/elab) || failed=1; \
 	echo "elab: build Q, top ion_top_q"; \
 	$(call ELAB_RUN,rtl/ion_q.f,ion_top_q,$(BUILD)/elab-q) || failed=1; \
+	echo "elab: PQ retrieval engine, top ion_pq_top"; \
+	$(call ELAB_RUN,rtl/ion_pq.f,ion_pq_top,$(BUILD)/elab-pq) || failed=1; \
 	exit $$failed
 
 # Build for synthesis and layout
