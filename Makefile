@@ -273,11 +273,23 @@ pnr-gate-smoke: $(PNR_OUT)/$(CFG_TOP)/block/done
 pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
 	@$(call GATE_SIM_RUN,$(CFG_RESET),$(PNR_BLOCK),tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
-# Run every mutant of the three tables against its unit's own test
+# Run every mutant of the gather engine's three tables against its unit's own
+# test, then the PQ retrieval engine's table with its own waivers. The rows of
+# the PQ units in MUTANTS_PQ_LATER are left out, and listed, until the
+# top-level tests that they name are in the tree and pass.
+MUTANTS_PQ_LATER ?= pq_ctrl pq_out
+
 mutants: venv
+	@failed=0; \
+	echo "mutants: gather engine"; \
 	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants.tsv dv/mutants/mutants_focus.tsv \
 		dv/mutants/mutants_q.tsv \
-		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV)
+		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV) || failed=1; \
+	echo "mutants: PQ retrieval engine"; \
+	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants_pq.tsv \
+		--waivers dv/mutants/waivers_pq.tsv --leave-out $(MUTANTS_PQ_LATER) \
+		--jobs $(TEST_JOBS) --build $(BUILD)/mutants-pq --venv $(VENV) || failed=1; \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)
