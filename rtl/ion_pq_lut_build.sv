@@ -311,6 +311,8 @@ module ion_pq_lut_build
   end
 
 `ifndef SYNTHESIS
+  // The checks below sample rst_n with the clock. Those samples exist only in
+  // simulation, so the mixed-use lint rule does not apply to them.
   /* verilator lint_off SYNCASYNCNET */
   default clocking @(posedge clk);
   endclocking

@@ -116,6 +116,8 @@ module ion_pq_lut_lane #(
   end
 
 `ifndef SYNTHESIS
+  // The checks below sample rst_n with the clock. Those samples exist only in
+  // simulation, so the mixed-use lint rule does not apply to them.
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
 
