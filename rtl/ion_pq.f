@@ -1,11 +1,11 @@
 rtl/ion_pq_pkg.sv
+rtl/lib/ion_fp_pkg.sv
 rtl/ion_pq_reader_pkg.sv
 rtl/lib/ion_fifo.sv
 rtl/lib/ion_ram_1r1w.sv
 rtl/lib/ion_ram_1p.sv
 rtl/lib/ion_fp32_add.sv
 rtl/lib/ion_bf16_mul.sv
-rtl/lib/ion_bf16_mul2.sv
 rtl/ion_pq_ctrl_regs.sv
 rtl/ion_pq_ctrl.sv
 rtl/ion_pq_reader_seg.sv

@@ -55,8 +55,9 @@ module ion_pq_lut_lane #(
       .out_side (product_side)
   );
 
-  ion_bf16_mul2 #(
-      .side_t(logic)
+  ion_bf16_mul #(
+      .side_t   (logic),
+      .NegDouble(1'b1)
   ) u_mul2 (
       .clk      (clk),
       .rst_n    (rst_n),

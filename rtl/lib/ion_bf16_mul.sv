@@ -3,7 +3,8 @@
 module ion_bf16_mul
   import ion_fp_pkg::*;
 #(
-    parameter type side_t = logic
+    parameter type side_t    = logic,
+    parameter bit  NegDouble = 1'b0
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -23,14 +24,19 @@ module ion_bf16_mul
   localparam int unsigned ProductWidth = 2 * HalfSigWidth;
   localparam int unsigned ZeroCountWidth = $clog2(HalfSigWidth);
   localparam int unsigned ZeroSumWidth = ZeroCountWidth + 1;
-  // Signed exponent range covers -139 to 381
+  // Signed exponent range covers -139 to 382
   localparam int unsigned ExpCalcWidth = ExpWidth + 3;
   localparam int Bias = 127;
+
+  // With NegDouble the result is -2ab rounded once. Doubling adds one to the
+  // exponent before rounding, so that a product below the normal range rounds
+  // at its doubled value and never as twice a rounded product.
+  localparam int Doubling = NegDouble ? 1 : 0;
 
   // Subnormal results are the product scaled to units of 2^-149, which is
   // P * 2^(ea + eb - SubnormalOffset). Scales below -17 round to zero and
   // scales above 22 never give a subnormal, so the shift is clamped there.
-  localparam int SubnormalOffset = 119;
+  localparam int SubnormalOffset = 119 - Doubling;
   localparam int SubnormalShiftMin = -17;
   localparam int SubnormalShiftMax = 22;
   localparam int unsigned ScaleWidth = 6;
@@ -128,10 +134,10 @@ module ion_bf16_mul
     product_next.is_nan   = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
     product_next.is_inf   = a_inf || b_inf;
     product_next.is_zero  = a_zero || b_zero;
-    product_next.sign     = a_op.sign ^ b_op.sign;
+    product_next.sign     = a_op.sign ^ b_op.sign ^ NegDouble;
     product_next.product  = product_t'(a_op.sig) * product_t'(b_op.sig);
     product_next.zeros    = zeros_sum;
-    product_next.exponent = exp_sum - exp_calc_t'(Bias) - exp_calc_t'(zeros_sum);
+    product_next.exponent = exp_sum - exp_calc_t'(Bias - Doubling) - exp_calc_t'(zeros_sum);
     product_next.scale    = scale;
   end
 

@@ -1,8 +1,8 @@
 rtl/ion_pq_pkg.sv
+rtl/lib/ion_fp_pkg.sv
 rtl/lib/ion_ram_1p.sv
 rtl/lib/ion_fp32_add.sv
 rtl/lib/ion_bf16_mul.sv
-rtl/lib/ion_bf16_mul2.sv
 rtl/ion_pq_lut_lane.sv
 rtl/ion_pq_lut_tree.sv
 rtl/ion_pq_lut_build.sv

@@ -178,8 +178,9 @@ module tb_pq_lut;
   word_t        mul2_prod;
   logic  [31:0] mul2_operands;
 
-  ion_bf16_mul2 #(
-      .side_t(logic [31:0])
+  ion_bf16_mul #(
+      .side_t   (logic [31:0]),
+      .NegDouble(1'b1)
   ) u_mul2 (
       .clk      (clk),
       .rst_n    (rst_n),
