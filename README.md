@@ -80,12 +80,12 @@ It runs, in this order:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on build S and on build Q |
-| `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump |
-| `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds |
+| `make lint` | Verilator `-Wall` and slang on build S, on build Q and on the PQ retrieval engine |
+| `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump; the PQ retrieval engine's unit tests are among them |
+| `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds and on the PQ retrieval engine |
 | `make formal` | SymbiYosys proofs of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port at reduced sizes |
-| `make coverage` | every test of `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
-| `make mutants` | the three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic |
+| `make coverage` | every test of the gather engine in `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
+| `make mutants` | the gather engine's three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic, then the PQ retrieval engine's table without the rows that wait for its top-level tests |
 
 Tests run on the build that they name. Every unit test without a `-q`
 suffix runs on build S, and `test-ctrl-q`, `test-vermgr-q`, `test-stream-q`,
@@ -122,7 +122,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL, with `ion_s.f` listing build S and `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration |
+| `rtl/` | the RTL, with `ion_s.f` listing build S, `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration, and `ion_pq.f` listing the PQ retrieval engine |
 | `rtl/lib/` | shared leaves: binary32 adder, bf16 and binary32 by bf16 multipliers, the package of their operand functions, FIFO, RAM wrapper |
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | the class-based top-level testbench and its cover points |
@@ -134,8 +134,48 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 | `dv/mutants/` | the mutant tables and their runner |
 | `model/` | Murphi models |
 | `syn/` | constraints, layout settings and report checks |
-| `sw/` | the register header |
+| `sw/` | the register headers of both blocks |
 | `tools/` | everything that names the team's EDA tools |
+
+## PQ retrieval engine
+
+The PQ retrieval engine is the gather engine's first companion block, and it
+can be used on its own. For one query vector it finds the k best items of a
+product-quantized catalog in memory and writes back their scores and
+identifiers, best first. Its arithmetic is fixed bit for bit, so the results do
+not depend on the order in which memory returns data. It has its own top
+(`ion_pq_top`), file list (`rtl/ion_pq.f`), AXI4-Lite register port, AXI4
+manager port and interrupt, and it shares only the leaves of `rtl/lib/` with
+the gather engine. [doc/pq_interface.rst](doc/pq_interface.rst) is its
+specification, [doc/pq_guide.rst](doc/pq_guide.rst) its user guide with a block
+diagram, and [sw/ion_pq_regs.h](sw/ion_pq_regs.h) its register header.
+
+| Unit | Files in `rtl/` | Unit tests |
+| --- | --- | --- |
+| control and ring | `ion_pq_ctrl.sv`, `ion_pq_ctrl_regs.sv` | none |
+| reader | `ion_pq_reader.sv`, `ion_pq_reader_seg.sv`, `ion_pq_reader_issue.sv`, `ion_pq_reader_release.sv`, `ion_pq_reader_pkg.sv` | `test-pq-reader`, `test-pq-reader-seed2`, `test-pq-reader-random-start` |
+| memory port | `ion_pq_memport.sv` | the reader's tests, whose bench also drives the write channels |
+| LUT builder | `ion_pq_lut_build.sv`, `ion_pq_lut_lane.sv`, `ion_pq_lut_tree.sv` | `test-pq-lut`, `test-pq-lut-random-start`, `test-pq-lut-macros` |
+| scanner | `ion_pq_scan.sv`, `ion_pq_scan_tree.sv` | the LUT builder's tests, which run both units together; `test-pq-lut-macros` maps the LUT banks to RAM macros |
+| top-k | `ion_pq_topk.sv`, `ion_pq_topk_filter.sv`, `ion_pq_topk_list.sv`, `ion_pq_topk_cell.sv` | `test-pq-topk`, `test-pq-topk-random-start` |
+| output | `ion_pq_out.sv` | none |
+
+The top is `ion_pq_top.sv` and the types are in `ion_pq_pkg.sv`. `make lint`
+checks `ion_pq_top` with both front ends as a third build, `make elab` checks
+it with the synthesis front end, and `make test` runs the eight unit tests
+above. The mutant table `dv/mutants/mutants_pq.tsv` holds 30 rows over the
+seven units, 15 of them in control logic, with its own waivers in
+`dv/mutants/waivers_pq.tsv`. `make mutants` runs the 22 rows of the reader, the
+LUT builder, the scanner and the top-k unit. The 8 rows of the control and
+output units name `pq-random`, a top-level test, so `make mutants` leaves them
+out and lists them until that test is in the tree and passes
+(`MUTANTS_PQ_LATER` in the Makefile). The draw put no row in the memory port.
+
+The block's top-level testbench, reference model and NumPy replay are still
+being written. Until they land, the control and output units run in no test,
+no whole job is checked end to end against the model, and the rate target is
+not measured. `make coverage`, `make formal`, `make synth` and `make pnr` do
+not take the PQ block yet.
 
 ## Measured results
 
@@ -144,7 +184,7 @@ Each figure below was measured by the make target named with it, on an
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests of both builds, directed and random, assertions on, with the replay and bound check of every dump | 155 passed, 0 failed | all pass | `make test` |
+| Unit and top-level tests of both builds of the gather engine, directed and random, assertions on, with the replay and bound check of every dump | 155 passed, 0 failed | all pass | `make test` |
 | Row data share of read-channel cycles, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles, 72 jobs | 96.87% (134,631 row-data cycles of 138,980) | at least 85% | `make test` (`top-util`) |
 | The same stimulus and memory seed with a commit every 2,000 cycles | 96.51% (134,631 of 139,499), 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util`) |
 | Row data share of rings 0 to 6, 63 jobs, while ring 7 runs a steady stream of small jobs and is left alone, then paused, drained, rebased and resized over and over, same stimulus and memory seed | 94.29% and 94.84% over beats 13,832 to 124,488 of 138,320, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util`) |
@@ -157,7 +197,9 @@ Each figure below was measured by the make target named with it, on an
 | Line and branch coverage of `rtl/` in build S, on the data of the build S runs | 100.0% of lines, 99.4% of branches | 90%, 90% | `make coverage` |
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
-| Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
+| Mutants of the gather engine killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
+| PQ retrieval engine unit tests: reader with the memory port, LUT builder with the scanner, top-k, directed and random, assertions on | 8 passed, 0 failed | all pass | `make test` (`test-pq-*`) |
+| Mutants of the PQ retrieval engine killed by its unit tests | 22 of 22 run rows killed, 10 by the reader's test, 5 by the LUT builder's and 7 by the top-k unit's; the 8 rows of the control and output units are not run yet | all but at most two | `make mutants` (the PQ table's run) |
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 26.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -101.8 ps over 20 endpoints, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
 | Cells, flops, register-file tiles and area of build S after synthesis | 551,924 cells, 108,122 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,341 µm² | | `make synth` |
 | Synthesis of build Q at full size, same corner and constraints | met with 62.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -32.3 ps over 8 endpoints, none of them in the arithmetic, whose thinnest margin is 62.4 ps (see the known issues); 704,623 cells, 141,572 flops, the same 66 tiles as build S, 114,072 µm², storage as planned | met | `make synth BUILD_CFG=q` |
@@ -347,3 +389,11 @@ changes no real layout.
   must not reuse the generation of a version whose retire event is unpopped.
   The specification and the user guide tell software how to keep them, and the
   traffic test keeps them as a host would.
+- The PQ retrieval engine's top-level tests are not written yet (see its
+  section above). Its control and output units run in no test, and the 8
+  rows of its mutant table in those units are not run.
+- `make elab` passes on the PQ retrieval engine with one warning: the output
+  unit reads the room of its identifier read queues with an index that could
+  pass their six entries (`ion_pq_out.sv`, `track_room`). The index is the
+  next identifier read ID less 10, and that ID is reset to 10 and wraps from
+  15 back to 10, so the read stays in range.
