@@ -140,6 +140,7 @@ module ion_pq_out
   id_track_t                       track_new;
   logic      [IdReadIds-1:0]       track_valid;
   logic      [IdWidth-1:0]         id_index;
+  logic      [IdReadIds-1:0]       next_select;
   id_track_t                       id_done;
   logic                            id_failed_q;
   logic      [31:0]                id_word;
@@ -294,7 +295,7 @@ module ion_pq_out
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign id_index  = next_id_q - IdReadFirst;
-  assign req_pop   = req_valid && !id_ar_valid_q && track_room[id_index[$clog2(IdReadIds)-1:0]];
+  assign req_pop   = req_valid && !id_ar_valid_q && ((track_room & next_select) != '0);
   assign track_new = '{rank: req_head.rank, word: req_head.addr[4:2]};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,7 +323,8 @@ module ion_pq_out
   for (genvar id = 0; id < IdReadIds; id++) begin : gen_track
     logic [TrackCountWidth-1:0] track_count;
 
-    assign track_push[id] = req_pop && (id_index == IdWidth'(id));
+    assign next_select[id] = (id_index == IdWidth'(id));
+    assign track_push[id]  = req_pop && next_select[id];
     assign track_pop[id]  = id_r_valid && (id_r.id == IdReadFirst + IdWidth'(id));
 
     ion_fifo #(
