@@ -392,8 +392,3 @@ changes no real layout.
 - The PQ retrieval engine's top-level tests are not written yet (see its
   section above). Its control and output units run in no test, and the 8
   rows of its mutant table in those units are not run.
-- `make elab` passes on the PQ retrieval engine with one warning: the output
-  unit reads the room of its identifier read queues with an index that could
-  pass their six entries (`ion_pq_out.sv`, `track_room`). The index is the
-  next identifier read ID less 10, and that ID is reset to 10 and wraps from
-  15 back to 10, so the read stays in range.
