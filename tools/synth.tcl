@@ -24,7 +24,7 @@ set cell_libs [list \
   $lib_dir/asap7sc7p5t_OA_${vt}_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_${vt}_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz]
-set macro_cells [list fakeregfile_128x64 fakeregfile_32x46]
+set macro_cells [list fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32]
 set macro_libs {}
 foreach cell $macro_cells {
   lappend macro_libs $lib_dir/$cell.lib
