@@ -167,6 +167,7 @@ foreach cell $macros {
 }
 set flop_count 0
 array set flop_groups {}
+array set flop_areas {}
 foreach cell [all_registers -cells] {
   set name [get_full_name $cell]
   if {[lsearch -exact $macro_names $name] >= 0} {
@@ -176,30 +177,45 @@ foreach cell [all_registers -cells] {
   set group [strip_indexes $name]
   if {![info exists flop_groups($group)]} {
     set flop_groups($group) 0
+    set flop_areas($group) 0.0
   }
   incr flop_groups($group)
+  set flop_areas($group) [expr {$flop_areas($group) + [get_property $cell area]}]
 }
-puts $summary "cells\t[llength [get_cells *]]"
+set cells [get_cells *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property $cell area]}]
+}
+puts $summary "cells\t[llength $cells]"
+puts $summary "area_um2\t[format %.1f $area]"
 puts $summary "flops\t$flop_count"
 puts $summary "macros\t[llength $macros]"
 
 # Macros by the RAM wrapper that holds them
 array set macro_groups {}
+array set macro_areas {}
 foreach cell $macros {
   set name [get_full_name $cell]
   set wrapper $name
   regsub {\.gen_macros\..*$} $name {} wrapper
-  set key "$wrapper\t[get_property $cell ref_name]"
+  set ref [get_property $cell ref_name]
+  set key "$wrapper\t$ref"
   if {![info exists macro_groups($key)]} {
     set macro_groups($key) 0
   }
   incr macro_groups($key)
+  set macro_areas($ref) [get_property $cell area]
 }
 foreach key [lsort [array names macro_groups]] {
   puts $summary "macro_group\t$key\t$macro_groups($key)"
 }
+foreach ref [lsort [array names macro_areas]] {
+  puts $summary "macro_area_um2\t$ref\t[format %.3f $macro_areas($ref)]"
+}
 foreach group [lsort [array names flop_groups]] {
   puts $summary "flop_group\t$group\t$flop_groups($group)"
+  puts $summary "flop_group_area_um2\t$group\t[format %.3f $flop_areas($group)]"
 }
 
 # Setup endpoints, worst first
