@@ -81,8 +81,10 @@ elab:
 
 # Build for synthesis and layout
 # BUILD_CFG picks the build that synth and pnr take: s reads bf16 tables, q
-# also row-wise 8-bit tables. Each has its file list, its top, the units of
-# its top level and the units that are also laid out alone. The units take
+# also row-wise 8-bit tables, and pq is the PQ retrieval engine, which is
+# synthesized but not yet laid out. Each has its file list, its top, its
+# constraints and storage report, the units of its top level and the units
+# that are also laid out alone. The units take
 # build S's configuration by default, so a unit of build Q synthesized or
 # proved alone is given the parameters of CFG_PARAMS. Build Q lays out alone
 # the dequantizer and the units that its configuration changes. ion_merge and
@@ -109,6 +111,15 @@ CFG_RESET_s   := dv/gate/reset.f
 CFG_RESET_q   := dv/gate/reset_q.f
 CFG_SMOKE_s   := smoke 1
 CFG_SMOKE_q   := q8_mixed 131
+CFG_FILES_pq  := rtl/ion_pq.f
+CFG_TOP_pq    := ion_pq_top
+CFG_OUT_pq    := -pq
+CFG_SDC_s     := syn/ion_top.sdc
+CFG_SDC_q     := syn/ion_top.sdc
+CFG_SDC_pq    := syn/ion_pq.sdc
+CFG_REPORT_s  := syn/synth_report.py
+CFG_REPORT_q  := syn/synth_report.py
+CFG_REPORT_pq := syn/synth_report_pq.py
 CFG_FILES     := $(CFG_FILES_$(BUILD_CFG))
 CFG_TOP       := $(CFG_TOP_$(BUILD_CFG))
 CFG_UNITS     := $(CFG_UNITS_$(BUILD_CFG))
@@ -119,15 +130,17 @@ CFG_PARAMS    := $(CFG_PARAMS_$(BUILD_CFG))
 CFG_GATE      := $(CFG_GATE_$(BUILD_CFG))
 CFG_RESET     := $(CFG_RESET_$(BUILD_CFG))
 CFG_SMOKE     := $(CFG_SMOKE_$(BUILD_CFG))
+CFG_SDC       := $(CFG_SDC_$(BUILD_CFG))
+CFG_REPORT    := $(CFG_REPORT_$(BUILD_CFG))
 ifeq ($(CFG_TOP),)
-$(error BUILD_CFG must be s or q, not '$(BUILD_CFG)')
+$(error BUILD_CFG must be s, q or pq, not '$(BUILD_CFG)')
 endif
 
 # Synthesize the build at full size and report it against the storage plan
 synth:
 	@echo "synth: build $(BUILD_CFG), top $(CFG_TOP)"
-	@$(call SYNTH_RUN,$(CFG_FILES),$(CFG_TOP),syn/ion_top.sdc,$(BUILD)/synth$(CFG_OUT))
-	$(PYTHON3) syn/synth_report.py $(BUILD)/synth$(CFG_OUT)/summary.txt
+	@$(call SYNTH_RUN,$(CFG_FILES),$(CFG_TOP),$(CFG_SDC),$(BUILD)/synth$(CFG_OUT))
+	$(PYTHON3) $(CFG_REPORT) $(BUILD)/synth$(CFG_OUT)/summary.txt
 
 # Layout, outside CI
 # Each design of PNR_DESIGNS (the whole block, then the units laid out alone)
@@ -161,6 +174,9 @@ PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC)
 PNR_BLOCK   := $(PNR_OUT)/$(CFG_TOP)/block/$(CFG_TOP).v
 
 pnr:
+	@if [ -z "$(CFG_GATE)" ]; then \
+		echo "pnr: FAILED: build $(BUILD_CFG) has no layout set up"; exit 1; \
+	fi
 	@rm -rf $(PNR_OUT)/status && mkdir -p $(PNR_OUT)/status
 	@echo "pnr: build $(BUILD_CFG), $(words $(PNR_STEPS)) steps, $(PNR_JOBS) at a time: $(PNR_STEPS)"
 	@start=`date +%s`; \

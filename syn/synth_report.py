@@ -43,6 +43,7 @@ SCALARS = {
     "worst_slack_ps": float,
     "total_negative_slack_ps": float,
     "cells": int,
+    "area_um2": float,
     "flops": int,
     "macros": int,
     "clock_slack_ps": float,
@@ -66,7 +67,8 @@ def unwrap(name):
 
 
 def read_summary(path):
-    summary = {"macro_group": [], "flop_group": [], "path": []}
+    summary = {"macro_group": [], "macro_area_um2": {}, "flop_group": [],
+               "flop_group_area_um2": {}, "path": []}
     ended = False
     with open(path, encoding="ascii") as handle:
         for number, line in enumerate(handle, 1):
@@ -84,8 +86,12 @@ def read_summary(path):
                     summary[key] = (float(fields[1]), fields[2], fields[3])
                 elif key == "macro_group" and len(fields) == 4:
                     summary[key].append((unwrap(fields[1]), fields[2], int(fields[3])))
+                elif key == "macro_area_um2" and len(fields) == 3:
+                    summary[key][fields[1]] = float(fields[2])
                 elif key == "flop_group" and len(fields) == 3:
                     summary[key].append((unwrap(fields[1]), int(fields[2])))
+                elif key == "flop_group_area_um2" and len(fields) == 3:
+                    summary[key][unwrap(fields[1])] = float(fields[2])
                 elif key == "path" and len(fields) == 4:
                     summary[key].append((float(fields[1]), fields[2], fields[3]))
                 else:
@@ -99,6 +105,14 @@ def read_summary(path):
         raise ReportError(f"{path}: missing {', '.join(missing)}")
     if not summary["path"]:
         raise ReportError(f"{path}: no timed setup path")
+    unpriced = sorted({cell for _, cell, _ in summary["macro_group"]}
+                      - set(summary["macro_area_um2"]))
+    if unpriced:
+        raise ReportError(f"{path}: no area for macro {', '.join(unpriced)}")
+    unpriced = [group for group, _ in summary["flop_group"]
+                if group not in summary["flop_group_area_um2"]]
+    if unpriced:
+        raise ReportError(f"{path}: no area for register group {unpriced[0]}")
     return summary
 
 
@@ -144,8 +158,13 @@ def report_cells(summary):
     counts = defaultdict(int)
     for _, cell, count in summary["macro_group"]:
         counts[cell] += count
+    flop_area = sum(summary["flop_group_area_um2"].values())
+    macro_area = sum(summary["macro_area_um2"][cell] * count for cell, count in counts.items())
+    print(f"  Area {summary['area_um2']:.1f} um2: flops {flop_area:.1f}, macros {macro_area:.1f}, "
+          f"other cells {summary['area_um2'] - flop_area - macro_area:.1f}")
     for cell, count in sorted(counts.items()):
-        print(f"  Macro {cell}: {count}")
+        each = summary["macro_area_um2"][cell]
+        print(f"  Macro {cell}: {count} x {each:.3f} = {count * each:.1f} um2")
     units = defaultdict(int)
     for group, count in summary["flop_group"]:
         units[group.split(".")[0] if "." in group else "(top)"] += count
