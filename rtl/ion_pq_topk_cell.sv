@@ -22,19 +22,35 @@ module ion_pq_topk_cell #(
     output payload_t                  pass_payload
 );
 
+  // Register bits per copy of the select
+  localparam int unsigned GroupBits = 16;
+  localparam int unsigned Groups = (OrderWidth + GroupBits - 1) / GroupBits;
+
   logic                      entry_valid_q;
   logic     [OrderWidth-1:0] entry_order_q;
   payload_t                  entry_payload_q;
   logic                      pass_valid_q;
   logic     [OrderWidth-1:0] pass_order_q;
   payload_t                  pass_payload_q;
-  logic                      better;
-  logic                      take;
+  logic     [OrderWidth-1:0] entry_order_next;
+  logic     [OrderWidth-1:0] pass_order_next;
 
   // Compare the arriving candidate with the held entry
   // An empty cell holds no meaningful order, so every candidate is better.
+  (* keep *) logic better;
+
   assign better = !entry_valid_q || (in_order < entry_order_q);
-  assign take   = in_valid && better;
+
+  // Copy the select for each group of register bits
+  // One select net would drive some 130 multiplexers and miss the clock until
+  // layout buffers it, so each group of 16 entry bits and each group of 16
+  // passed bits takes its own copy, which synthesis keeps apart. The copies
+  // start behind the one compare.
+  (* dont_touch *) logic [Groups:0] take_copy;
+  (* dont_touch *) logic [Groups:0] better_copy;
+
+  assign take_copy   = {(Groups + 1) {in_valid && better}};
+  assign better_copy = {(Groups + 1) {better}};
 
   // Valid bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,25 +64,39 @@ module ion_pq_topk_cell #(
       entry_valid_q <= next_valid;
       pass_valid_q  <= 1'b0;
     end else begin
-      if (take) begin
+      if (take_copy[Groups]) begin
         entry_valid_q <= 1'b1;
       end
-      pass_valid_q <= in_valid && (!better || entry_valid_q);
+      pass_valid_q <= in_valid && (!better_copy[Groups] || entry_valid_q);
     end
   end
 
   // Keep the better of the two, pass the other on
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned offset = 0; offset < GroupBits; offset++) begin
+        if (group * GroupBits + offset < OrderWidth) begin
+          entry_order_next[group*GroupBits+offset] =
+              shift ? next_order[group*GroupBits+offset] :
+              take_copy[group] ? in_order[group*GroupBits+offset] :
+              entry_order_q[group*GroupBits+offset];
+          pass_order_next[group*GroupBits+offset] = better_copy[group] ?
+              entry_order_q[group*GroupBits+offset] : in_order[group*GroupBits+offset];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
+    entry_order_q <= entry_order_next;
     if (shift) begin
-      entry_order_q   <= next_order;
       entry_payload_q <= next_payload;
-    end else if (take) begin
-      entry_order_q   <= in_order;
+    end else if (take_copy[Groups]) begin
       entry_payload_q <= in_payload;
     end
     if (in_valid) begin
-      pass_order_q   <= better ? entry_order_q : in_order;
-      pass_payload_q <= better ? entry_payload_q : in_payload;
+      pass_order_q   <= pass_order_next;
+      pass_payload_q <= better_copy[Groups] ? entry_payload_q : in_payload;
     end
   end
 
