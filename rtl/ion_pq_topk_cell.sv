@@ -36,21 +36,21 @@ module ion_pq_topk_cell #(
   logic     [OrderWidth-1:0] pass_order_next;
 
   // Compare the arriving candidate with the held entry
-  // An empty cell holds no meaningful order, so every candidate is better.
-  (* keep *) logic better;
+  (* keep *) logic ahead;
 
-  assign better = !entry_valid_q || (in_order < entry_order_q);
+  assign ahead = in_order < entry_order_q;
 
   // Copy the select for each group of register bits
   // One select net would drive some 130 multiplexers and miss the clock until
   // layout buffers it, so each group of 16 entry bits and each group of 16
   // passed bits takes its own copy, which synthesis keeps apart. The copies
-  // start behind the one compare.
+  // start behind the one compare. An empty cell holds no meaningful order,
+  // so every candidate is better.
   (* dont_touch *) logic [Groups:0] take_copy;
   (* dont_touch *) logic [Groups:0] better_copy;
 
-  assign take_copy   = {(Groups + 1) {in_valid && better}};
-  assign better_copy = {(Groups + 1) {better}};
+  assign take_copy   = {(Groups + 1) {in_valid && (!entry_valid_q || ahead)}};
+  assign better_copy = {(Groups + 1) {!entry_valid_q || ahead}};
 
   // Valid bits
   always_ff @(posedge clk or negedge rst_n) begin
