@@ -237,9 +237,15 @@ module ion_pq_out
   assign req_push   = lookup_valid_q && rule.id_array;
 
   // Result banks, one per entry of a beat
+  // The write data pins of the four banks are too heavy a load for the end of
+  // the identifier sum, so each bank takes its own copy of the score word,
+  // which synthesis builds apart.
   for (genvar entry = 0; entry < EntriesPerBeat; entry++) begin : gen_bank
     logic score_write;
     logic id_write;
+    (* dont_touch *) logic [ScoreWordWidth-1:0] bank_word;
+
+    assign bank_word = score_word;
 
     assign score_write = lookup_valid_q &&
         (lookup_q.rank[$clog2(EntriesPerBeat)-1:0] == entry);
@@ -253,7 +259,7 @@ module ion_pq_out
         .rst_n  (rst_n),
         .wr_en  (score_write),
         .wr_addr(row_t'(lookup_q.rank >> $clog2(EntriesPerBeat))),
-        .wr_data(score_word),
+        .wr_data(bank_word),
         .rd_en  (bank_read),
         .rd_addr(row_t'(beat_q)),
         .rd_data(score_rd[entry])
