@@ -38,8 +38,9 @@ module ion_pq_topk_filter
   logic    [   KWidth-1:0]                 k_q;
   logic                                    token_valid_q;
   pq_end_t                                 token_q;
-  logic    [ItemSlots-1:0]                 better;
-  logic                                    threshold_applies;
+  logic    [ItemSlots-1:0][OrderWidth-1:0] order_next;
+  logic    [ItemSlots-1:0]                 better_q;
+  logic                                    threshold_applies_q;
 
   // Map a score to an unsigned integer that ranks as the metric does
   // Zero of either sign maps to one value and every NaN to the largest, so
@@ -58,6 +59,17 @@ module ion_pq_topk_filter
     return ranked[31] ? ~ranked : (ranked | SignBit);
   endfunction
 
+  // Form the order keys
+  always_comb begin
+    for (int unsigned item = 0; item < ItemSlots; item++) begin
+      order_next[item] = {
+        score_order(scored.cand[item].score, scored.shape.metric),
+        scored.cand[item].seg,
+        scored.cand[item].pos
+      };
+    end
+  end
+
   // Register the beat with its order keys
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,33 +85,31 @@ module ion_pq_topk_filter
     end
   end
 
+  // Compare with the worst entry of this job's full list
+  // The keys are compared as they are registered, so that the queues' wide
+  // write enables start from registers. The threshold already lags the list
+  // by two cycles, so the decision lags it by three. The worst entry only
+  // improves within a job, so a stale value lets more through, never fewer.
   always_ff @(posedge clk) begin
     if (scored_valid) begin
       for (int unsigned item = 0; item < ItemSlots; item++) begin
-        order_q[item] <= {
-          score_order(scored.cand[item].score, scored.shape.metric),
-          scored.cand[item].seg,
-          scored.cand[item].pos
-        };
-        sign_q[item] <= scored.cand[item].score[31];
+        order_q[item]  <= order_next[item];
+        better_q[item] <= order_next[item] < threshold_order;
+        sign_q[item]   <= scored.cand[item].score[31];
       end
-      slot_q <= scored.slot;
-      k_q    <= scored.shape.k;
+      threshold_applies_q <= threshold_valid && (threshold_slot == scored.slot);
+      slot_q              <= scored.slot;
+      k_q                 <= scored.shape.k;
     end
     if (end_valid) begin
       token_q <= end_tok;
     end
   end
 
-  // Compare with the worst entry of this job's full list
-  // The threshold lags the list by two cycles, and the worst entry only
-  // improves within a job, so a stale value lets more through, never fewer.
-  assign threshold_applies = threshold_valid && (threshold_slot == slot_q);
-
+  // Push what passes, drop the rest
   for (genvar item = 0; item < ItemSlots; item++) begin : gen_item
-    assign better[item] = order_q[item] < threshold_order;
-    assign push[item]   = valid_q[item] && (!threshold_applies || better[item]);
-    assign drop[item]   = live_q[item] && !push[item];
+    assign push[item] = valid_q[item] && (!threshold_applies_q || better_q[item]);
+    assign drop[item] = live_q[item] && !push[item];
   end
 
   assign push_order  = order_q;
