@@ -94,6 +94,7 @@ module ion_pq_reader_release
   // Release
   len_t                                  read_beat_q;
   buf_addr_t                             read_addr_q;
+  buf_addr_t                             buffer_read_addr_q;
   buf_addr_t                             read_next_q;
   buf_addr_t                             next_read_addr;
   logic                                  arrived_q;
@@ -233,7 +234,7 @@ module ion_pq_reader_release
       .wr_addr(write_addr_q),
       .wr_data(write_data_q),
       .rd_en  (go_beat),
-      .rd_addr(read_addr_q),
+      .rd_addr(buffer_read_addr_q),
       .rd_data(buffer_read_data)
   );
 
@@ -342,6 +343,18 @@ module ion_pq_reader_release
       read_beat_q <= burst_end ? '0 : read_beat_q + len_t'(1);
       read_addr_q <= read_next_q;
       read_next_q <= read_next_q + buf_addr_t'(1);
+    end
+  end
+
+  // Copy the read address for the data buffer
+  // The address pins of the buffer's sixteen tiles are a heavy load, so they
+  // take a register of their own, which synthesis keeps apart.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_read_addr_q <= '0;
+    end else if (free_slot) begin
+      buffer_read_addr_q <= read_next_q;
     end
   end
 
@@ -527,6 +540,10 @@ module ion_pq_reader_release
   ion_pq_reader_release_r_last :
   assert property (data_r_valid |-> data_r.last == r_last)
   else $error("ion_pq_reader_release: RLAST of tag %0d disagrees with its length", r_tag);
+
+  ion_pq_reader_release_buffer_addr :
+  assert property (buffer_read_addr_q == read_addr_q)
+  else $error("ion_pq_reader_release: buffer read address copy differs from slot %0d", read_addr_q);
 
   // Release is in issue order, only of beats that arrived
   ion_pq_reader_release_arrived_ahead :
