@@ -121,6 +121,9 @@ module ion_pq_out
   pq_id_rule_t                     rule;
   logic      [AddrWidth-1:0]       id_addr;
   logic      [ScoreWordWidth-1:0]  score_word;
+  logic                            write_valid_q;
+  rank_t                           write_rank_q;
+  logic      [ScoreWordWidth-1:0]  write_word_q;
   logic      [Entries-1:0]         resolved_q;
   logic      [Entries-1:0]         resolved_set;
 
@@ -213,7 +216,7 @@ module ion_pq_out
   assign take_result = result_valid && result_ready;
   assign result_ready = (front_state_q == FrontCollect) &&
       (req_count + ReqCountWidth'(2) <= ReqCountWidth'(ReqDepth));
-  assign done_ready = (front_state_q == FrontCollect) && !lookup_valid_q;
+  assign done_ready = (front_state_q == FrontCollect) && !lookup_valid_q && !write_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,19 +239,32 @@ module ion_pq_out
   assign score_word = {rule.id_array, rule.id_base + 32'(lookup_q.pos), lookup_q.score};
   assign req_push   = lookup_valid_q && rule.id_array;
 
+  // Register the score word ahead of the banks
+  // The identifier sum follows the rule read, and the four banks' write data
+  // pins are a heavy load, so the word is written a cycle after its lookup
+  // and its entry counts as resolved from then on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= lookup_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid_q) begin
+      write_rank_q <= lookup_q.rank;
+      write_word_q <= score_word;
+    end
+  end
+
   // Result banks, one per entry of a beat
-  // The write data pins of the four banks are too heavy a load for the end of
-  // the identifier sum, so each bank takes its own copy of the score word,
-  // which synthesis builds apart.
   for (genvar entry = 0; entry < EntriesPerBeat; entry++) begin : gen_bank
     logic score_write;
     logic id_write;
-    (* dont_touch *) logic [ScoreWordWidth-1:0] bank_word;
 
-    assign bank_word = score_word;
-
-    assign score_write = lookup_valid_q &&
-        (lookup_q.rank[$clog2(EntriesPerBeat)-1:0] == entry);
+    assign score_write = write_valid_q &&
+        (write_rank_q[$clog2(EntriesPerBeat)-1:0] == entry);
     assign id_write = id_r_valid && (id_done.rank[$clog2(EntriesPerBeat)-1:0] == entry);
 
     ion_ram_1r1w #(
@@ -258,8 +274,8 @@ module ion_pq_out
         .clk    (clk),
         .rst_n  (rst_n),
         .wr_en  (score_write),
-        .wr_addr(row_t'(lookup_q.rank >> $clog2(EntriesPerBeat))),
-        .wr_data(bank_word),
+        .wr_addr(row_t'(write_rank_q >> $clog2(EntriesPerBeat))),
+        .wr_data(write_word_q),
         .rd_en  (bank_read),
         .rd_addr(row_t'(beat_q)),
         .rd_data(score_rd[entry])
@@ -369,7 +385,7 @@ module ion_pq_out
   // Mark resolved entries
   always_comb begin
     resolved_set = '0;
-    if (lookup_valid_q && !rule.id_array) resolved_set[lookup_q.rank] = 1'b1;
+    if (write_valid_q && !write_word_q[ScoreWordWidth-1]) resolved_set[write_rank_q] = 1'b1;
     if (id_r_valid) resolved_set[id_done.rank] = 1'b1;
   end
 
@@ -615,6 +631,12 @@ module ion_pq_out
   ion_pq_out_id_return :
   assert property (id_r_valid |-> (track_valid & track_pop) != '0)
   else $error("ion_pq_out: identifier beat with no read in flight");
+
+  // An identifier returns only after the score word of its entry is written
+  ion_pq_out_id_after_word :
+  assert property (id_r_valid |-> !(lookup_valid_q && lookup_q.rank == id_done.rank)
+                   && !(write_valid_q && write_rank_q == id_done.rank))
+  else $error("ion_pq_out: identifier of rank %0d returned before its score word", id_done.rank);
 
   ion_pq_out_single_writer :
   assert property (!(front_aw && back_aw) && !(front_w && back_w))
