@@ -172,6 +172,7 @@ module ion_pq_lut_build
   elem_t [Lanes-1:0] beat_query;
   elem_t [Lanes-1:0] stage_query_q;
   elem_t [Lanes-1:0] stage_centroid_q;
+  elem_t [Lanes-1:0] stage_cross_centroid_q;
   elem_t [Lanes-1:0] stage_factor_q;
 
   assign beat_query = query_q[beat_ctl.chunk];
@@ -192,6 +193,15 @@ module ion_pq_lut_build
     stage_factor_q   <= (tag.shape.metric == MetricL2) ? in_beat.data : beat_query;
   end
 
+  // Copy the centroid for the cross term
+  // Each centroid bit feeds both multipliers of its lane, too many loads for
+  // one register until layout buffers it, so the -2qc product reads a copy,
+  // which synthesis keeps apart.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    stage_cross_centroid_q <= in_beat.data;
+  end
+
   // Element lanes
   logic  [Lanes-1:0] lane_valid;
   word_t [Lanes-1:0] lane_term;
@@ -202,33 +212,35 @@ module ion_pq_lut_build
       ion_pq_lut_lane #(
           .side_t(ctl_t)
       ) u_lane (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid   (stage_valid_q),
-          .in_l2      (stage_l2_q),
-          .in_factor  (stage_factor_q[lane]),
-          .in_query   (stage_query_q[lane]),
-          .in_centroid(stage_centroid_q[lane]),
-          .in_side    (stage_ctl_q),
-          .out_valid  (lane_valid[lane]),
-          .term       (lane_term[lane]),
-          .out_side   (lane_ctl)
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .in_valid         (stage_valid_q),
+          .in_l2            (stage_l2_q),
+          .in_factor        (stage_factor_q[lane]),
+          .in_query         (stage_query_q[lane]),
+          .in_centroid      (stage_centroid_q[lane]),
+          .in_cross_centroid(stage_cross_centroid_q[lane]),
+          .in_side          (stage_ctl_q),
+          .out_valid        (lane_valid[lane]),
+          .term             (lane_term[lane]),
+          .out_side         (lane_ctl)
       );
     end else begin : gen_plain
       ion_pq_lut_lane #(
           .side_t(logic)
       ) u_lane (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid   (stage_valid_q),
-          .in_l2      (stage_l2_q),
-          .in_factor  (stage_factor_q[lane]),
-          .in_query   (stage_query_q[lane]),
-          .in_centroid(stage_centroid_q[lane]),
-          .in_side    (1'b0),
-          .out_valid  (lane_valid[lane]),
-          .term       (lane_term[lane]),
-          .out_side   ()
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .in_valid         (stage_valid_q),
+          .in_l2            (stage_l2_q),
+          .in_factor        (stage_factor_q[lane]),
+          .in_query         (stage_query_q[lane]),
+          .in_centroid      (stage_centroid_q[lane]),
+          .in_cross_centroid(stage_cross_centroid_q[lane]),
+          .in_side          (1'b0),
+          .out_valid        (lane_valid[lane]),
+          .term             (lane_term[lane]),
+          .out_side         ()
       );
     end
   end
