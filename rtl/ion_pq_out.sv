@@ -154,6 +154,7 @@ module ion_pq_out
   pq_status_t                      front_status_q;
   beats_t                          total_beats_q;
   beats_t                          beat_q;
+  beats_t    [EntriesPerBeat-1:0]  bank_beat_q;
   burst_t                          burst_left_q;
   bursts_t                         bursts_q;
   logic      [AddrWidth-1:0]       beat_addr;
@@ -277,7 +278,7 @@ module ion_pq_out
         .wr_addr(row_t'(write_rank_q >> $clog2(EntriesPerBeat))),
         .wr_data(write_word_q),
         .rd_en  (bank_read),
-        .rd_addr(row_t'(beat_q)),
+        .rd_addr(row_t'(bank_beat_q[entry])),
         .rd_data(score_rd[entry])
     );
 
@@ -291,7 +292,7 @@ module ion_pq_out
         .wr_addr(row_t'(id_done.rank >> $clog2(EntriesPerBeat))),
         .wr_data(id_word),
         .rd_en  (bank_read),
-        .rd_addr(row_t'(beat_q)),
+        .rd_addr(row_t'(bank_beat_q[entry])),
         .rd_data(id_rd[entry])
     );
   end
@@ -399,6 +400,22 @@ module ion_pq_out
     end else begin
       resolved_q <= resolved_q | resolved_set;
       if (id_r_valid && id_r.resp != RespOkay) id_failed_q <= 1'b1;
+    end
+  end
+
+  // Copy the beat for each bank's read address
+  // The identifier banks are flops, and their read multiplexers with the
+  // result logic are too many loads for the beat register until layout
+  // buffers it, so each bank reads a copy of its own, which synthesis keeps
+  // apart. The copies step as beat_q does below.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_beat_q <= '0;
+    end else if (front_state_q == FrontCollect && done_valid && done_ready) begin
+      bank_beat_q <= '0;
+    end else if (front_state_q == FrontData && front_w_valid_q && wr_w_ready) begin
+      bank_beat_q <= {EntriesPerBeat{beat_q + beats_t'(1)}};
     end
   end
 
@@ -637,6 +654,10 @@ module ion_pq_out
   assert property (id_r_valid |-> !(lookup_valid_q && lookup_q.rank == id_done.rank)
                    && !(write_valid_q && write_rank_q == id_done.rank))
   else $error("ion_pq_out: identifier of rank %0d returned before its score word", id_done.rank);
+
+  ion_pq_out_bank_beat :
+  assert property (bank_beat_q == {EntriesPerBeat{beat_q}})
+  else $error("ion_pq_out: a bank's beat copy differs from beat %0d", beat_q);
 
   ion_pq_out_single_writer :
   assert property (!(front_aw && back_aw) && !(front_w && back_w))
