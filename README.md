@@ -109,7 +109,7 @@ outside CI:
 | Target | What it does |
 | --- | --- |
 | `make model` | runs the Murphi models with rumur |
-| `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build |
+| `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build, and `BUILD_CFG=pq` the PQ retrieval engine (`ion_pq_top`), which `make pnr` does not take yet |
 | `make pnr` | for the build that `BUILD_CFG` picks, synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S |
 
 The random traffic test runs longer with
@@ -161,6 +161,8 @@ Each figure below was measured by the make target named with it, on an
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 47.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -49.2 ps over 44 endpoints (see the known issues) | met | `make synth` |
 | Cells, flops, register-file tiles and area of build S after synthesis | 529,354 cells, 108,125 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 90,195 µm² | | `make synth` |
 | Synthesis of build Q at full size, same corner and constraints | met with 91.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -62.7 ps over 152 endpoints (see the known issues); 680,336 cells, 141,572 flops, the same 66 tiles as build S, 111,582 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 78.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -25.2 ps over 34 endpoints (see the known issues); the top-k list cell's compare and select 58.6 ps, the scanner's lookup into its tree 56.5 ps | met | `make synth BUILD_CFG=pq` |
+| Cells, flops, macros and area of the PQ retrieval engine after synthesis | 430,541 cells, 91,472 flops, 32 macros of 256 × 32 (LUT) and 29 tiles of 128 × 64 (16 data buffer, 8 result scores, 4 identifier rules, 1 release queue), 79,885 µm², of which the stores take 28,651 µm²; the result buffer's identifier banks are 8,320 flops (see the known issues) | storage as planned | `make synth BUILD_CFG=pq` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
@@ -306,6 +308,27 @@ changes no real layout.
   by bf16 multiplier takes four stages for this, and its thinnest margin is
   6.4 ps, from the rounding decision into the remainder in the accumulator
   lanes.
+- `make synth BUILD_CFG=pq` fails its storage check: the result buffer's
+  four identifier banks hold 64 entries of 32 bits each, which is under the
+  RAM wrapper's 4,096-bit limit for flops, so they are built of 8,320 flops
+  where the plan has 1R1W tiles. The scores of the same buffer are in eight
+  tiles whose second column holds only the identifier-array flag, so the
+  identifiers could share those tiles if a write could reach one column
+  alone. The clock is met by the layout estimate with 78.0 ps to spare, but
+  with ideal clocks and no repair 34 endpoints are below zero: an adder of the
+  LUT builder's tree into the next adder's alignment (-25.2 ps), the reader's
+  next segment register behind its look-ahead pop (-19.5 ps), a lane's -2qc
+  product into its adder's alignment (-15.4 ps) and the control unit's
+  in-flight count behind the producer index (-10.3 ps). Two of these run
+  through the shared binary32 adder. The paths of the earlier runs were fixed
+  in the RTL: the top-k cell copies its select per 16 register bits behind
+  the one compare, the filter compares each key with the threshold as the key
+  is registered (so the threshold lags the list by three cycles), the output
+  unit registers its score word ahead of the result banks and reads each bank
+  at its own copy of the beat, the reader gives the data buffer's tiles their
+  own read address register, and the LUT builder gives the -2qc multipliers
+  their own centroid register. The top-k cell's path moved between -23.8 and
+  +58.6 ps over the runs, as synthesis spends freed time on area.
 - The dequantizer takes its output ready from the accumulator in the same
   cycle, into its credit count and input queue, so the accumulator's input
   decision and the dequantizer's issue form one combinational path. It is not
