@@ -121,6 +121,9 @@ module ion_pq_out
   pq_id_rule_t                     rule;
   logic      [AddrWidth-1:0]       id_addr;
   logic      [ScoreWordWidth-1:0]  score_word;
+  logic                            write_valid_q;
+  rank_t                           write_rank_q;
+  logic      [ScoreWordWidth-1:0]  write_word_q;
   logic      [Entries-1:0]         resolved_q;
   logic      [Entries-1:0]         resolved_set;
 
@@ -152,6 +155,7 @@ module ion_pq_out
   pq_status_t                      front_status_q;
   beats_t                          total_beats_q;
   beats_t                          beat_q;
+  beats_t    [EntriesPerBeat-1:0]  bank_beat_q;
   burst_t                          burst_left_q;
   bursts_t                         bursts_q;
   logic      [AddrWidth-1:0]       beat_addr;
@@ -214,7 +218,7 @@ module ion_pq_out
   assign take_result = result_valid && result_ready;
   assign result_ready = (front_state_q == FrontCollect) &&
       (req_count + ReqCountWidth'(2) <= ReqCountWidth'(ReqDepth));
-  assign done_ready = (front_state_q == FrontCollect) && !lookup_valid_q;
+  assign done_ready = (front_state_q == FrontCollect) && !lookup_valid_q && !write_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,13 +241,32 @@ module ion_pq_out
   assign score_word = {rule.id_array, rule.id_base + 32'(lookup_q.pos), lookup_q.score};
   assign req_push   = lookup_valid_q && rule.id_array;
 
+  // Register the score word ahead of the banks
+  // The identifier sum follows the rule read, and the four banks' write data
+  // pins are a heavy load, so the word is written a cycle after its lookup
+  // and its entry counts as resolved from then on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= lookup_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid_q) begin
+      write_rank_q <= lookup_q.rank;
+      write_word_q <= score_word;
+    end
+  end
+
   // Result banks, one per entry of a beat
   for (genvar entry = 0; entry < EntriesPerBeat; entry++) begin : gen_bank
     logic score_write;
     logic id_write;
 
-    assign score_write = lookup_valid_q &&
-        (lookup_q.rank[$clog2(EntriesPerBeat)-1:0] == entry);
+    assign score_write = write_valid_q &&
+        (write_rank_q[$clog2(EntriesPerBeat)-1:0] == entry);
     assign id_write = id_r_valid && (id_done.rank[$clog2(EntriesPerBeat)-1:0] == entry);
 
     ion_ram_1r1w #(
@@ -253,10 +276,10 @@ module ion_pq_out
         .clk    (clk),
         .rst_n  (rst_n),
         .wr_en  (score_write),
-        .wr_addr(row_t'(lookup_q.rank >> $clog2(EntriesPerBeat))),
-        .wr_data(score_word),
+        .wr_addr(row_t'(write_rank_q >> $clog2(EntriesPerBeat))),
+        .wr_data(write_word_q),
         .rd_en  (bank_read),
-        .rd_addr(row_t'(beat_q)),
+        .rd_addr(row_t'(bank_beat_q[entry])),
         .rd_data(score_rd[entry])
     );
 
@@ -270,7 +293,7 @@ module ion_pq_out
         .wr_addr(row_t'(id_done.rank >> $clog2(EntriesPerBeat))),
         .wr_data(id_word),
         .rd_en  (bank_read),
-        .rd_addr(row_t'(beat_q)),
+        .rd_addr(row_t'(bank_beat_q[entry])),
         .rd_data(id_rd[entry])
     );
   end
@@ -365,7 +388,7 @@ module ion_pq_out
   // Mark resolved entries
   always_comb begin
     resolved_set = '0;
-    if (lookup_valid_q && !rule.id_array) resolved_set[lookup_q.rank] = 1'b1;
+    if (write_valid_q && !write_word_q[ScoreWordWidth-1]) resolved_set[write_rank_q] = 1'b1;
     if (id_r_valid) resolved_set[id_done.rank] = 1'b1;
   end
 
@@ -379,6 +402,22 @@ module ion_pq_out
     end else begin
       resolved_q <= resolved_q | resolved_set;
       if (id_r_valid && id_r.resp != RespOkay) id_failed_q <= 1'b1;
+    end
+  end
+
+  // Copy the beat for each bank's read address
+  // The identifier banks are flops, and their read multiplexers with the
+  // result logic are too many loads for the beat register until layout
+  // buffers it, so each bank reads a copy of its own, which synthesis keeps
+  // apart. The copies step as beat_q does below.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_beat_q <= '0;
+    end else if (front_state_q == FrontCollect && done_valid && done_ready) begin
+      bank_beat_q <= '0;
+    end else if (front_state_q == FrontData && front_w_valid_q && wr_w_ready) begin
+      bank_beat_q <= {EntriesPerBeat{beat_q + beats_t'(1)}};
     end
   end
 
@@ -611,6 +650,16 @@ module ion_pq_out
   ion_pq_out_id_return :
   assert property (id_r_valid |-> (track_valid & track_pop) != '0)
   else $error("ion_pq_out: identifier beat with no read in flight");
+
+  // An identifier returns only after the score word of its entry is written
+  ion_pq_out_id_after_word :
+  assert property (id_r_valid |-> !(lookup_valid_q && lookup_q.rank == id_done.rank)
+                   && !(write_valid_q && write_rank_q == id_done.rank))
+  else $error("ion_pq_out: identifier of rank %0d returned before its score word", id_done.rank);
+
+  ion_pq_out_bank_beat :
+  assert property (bank_beat_q == {EntriesPerBeat{beat_q}})
+  else $error("ion_pq_out: a bank's beat copy differs from beat %0d", beat_q);
 
   ion_pq_out_single_writer :
   assert property (!(front_aw && back_aw) && !(front_w && back_w))
