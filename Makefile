@@ -11,7 +11,7 @@ TESTS :=
 TESTS_LATE :=
 
 include tools/tools.mk
--include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/formal/formal.mk model/model.mk
+-include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/pq/test.mk dv/formal/formal.mk model/model.mk
 include dv/cov/coverage.mk
 
 .PHONY: all ci lint test elab formal synth mutants coverage pnr venv clean $(TESTS)
