@@ -2,9 +2,9 @@
 
 PQ_OUT   := $(abspath $(BUILD))/pq
 
-TESTS += pq-fp-steps pq-model
+TESTS += pq-fp-steps pq-model py-pq-selftest py-pq-model-cross
 
-.PHONY: pq-fp-steps pq-model
+.PHONY: pq-fp-steps pq-model py-pq-selftest py-pq-model-cross
 
 # Binary32 steps of the model against hand-computed cases
 pq-fp-steps:
@@ -18,3 +18,11 @@ pq-fp-steps:
 # random jobs of the model alone for the replay
 pq-model:
 	$(call SIM_RUN,dv/pq/model/ref.f,tb_ion_pq_ref,1,$(PQ_OUT)/model,+dump=$(PQ_OUT)/model/model.dump)
+
+# The replay's own steps against hand cases
+py-pq-selftest: $(VENV)/.installed
+	$(PY_RUN) dv/pq/pq_replay.py --selftest
+
+# The replay against the model's dump
+py-pq-model-cross: pq-model
+	$(PY_RUN) dv/pq/pq_replay.py --from-model $(PQ_OUT)/model/model.dump
