@@ -91,7 +91,7 @@ package ion_tb_pkg;
 
   typedef class ion_scoreboard;
 
-  // AXI4 memory
+  // AXI4 memory, whose virtual methods the PQ testbench overrides
   class ion_axi_mem;
     virtual ion_mem_if vif;
     virtual ion_sys_if sys;
@@ -109,6 +109,9 @@ package ion_tb_pkg;
     int unsigned aw_stall_pct = 10;
     int unsigned w_stall_pct = 10;
     int unsigned b_delay_max = 20;
+
+    // A block that may hold BREADY low clears this
+    bit bready_required = 1;
 
     // Hold AR after the first read of a split Q8 row, while a test acts between the two reads
     bit split_hold_armed;
@@ -217,7 +220,7 @@ package ion_tb_pkg;
       return ok;
     endfunction
 
-    function void accept_ar(ion_axi_ax_t ax);
+    virtual function void accept_ar(ion_axi_ax_t ax);
       ion_read rd;
       rd = new();
       rd.id = ax.id;
@@ -294,7 +297,7 @@ package ion_tb_pkg;
       return pending[pick][0];
     endfunction
 
-    function void finish_r_beat();
+    virtual function void finish_r_beat();
       ion_read rd;
       rd = r_cur;
       if (rd.sent == 0) rd.first_cycle = sys.cycle;
@@ -310,7 +313,7 @@ package ion_tb_pkg;
       end
     endfunction
 
-    function void accept_aw(ion_axi_ax_t ax);
+    virtual function void accept_aw(ion_axi_ax_t ax);
       ion_write wr;
       void'(axi_burst_ok(ax, "AW"));
       ion_log::check(ax.id == WriteId, $sformatf("write with ID %0d", ax.id));
@@ -321,14 +324,14 @@ package ion_tb_pkg;
       aw_q.push_back(wr);
     endfunction
 
-    function void accept_w(ion_axi_w_t w);
+    virtual function void accept_w(ion_axi_w_t w);
       ion_log::check(&w.strb, $sformatf("write beat with strobes 0x%08h", w.strb));
       w_data.push_back(w.data);
       w_last.push_back(w.last);
     endfunction
 
     // Pair write data with addresses in order
-    function void match_writes();
+    virtual function void match_writes();
       while (aw_q.size() != 0 && w_data.size() >= aw_q[0].len + 1) begin
         ion_write wr;
         wr = aw_q.pop_front();
@@ -385,7 +388,7 @@ package ion_tb_pkg;
           wr = b_q.pop_front();
           if (sb != null) sb.note_b(wr);
           drive.b_valid = 0;
-        end else begin
+        end else if (bready_required) begin
           ion_log::fail("BREADY low while a write response is valid");
         end
       end
