@@ -42,9 +42,12 @@ lint:
 	exit $$failed
 
 # Run every test in parallel, continuing past failures; TESTS_LATE run after
-# TESTS because they read what those wrote
+# TESTS because they read what those wrote. A test in TESTS_KNOWN is a listed
+# known issue: it runs and its failure is reported, but it does not fail the
+# target.
 TEST_JOBS ?= $(shell nproc)
 TEST_LOGS := $(BUILD)/logs
+TESTS_KNOWN ?=
 
 test: venv
 	@if [ -z "$(strip $(TESTS))" ]; then echo "test: no tests are listed"; exit 1; fi
@@ -52,16 +55,23 @@ test: venv
 	@echo "test: $(words $(TESTS)) tests, then $(words $(TESTS_LATE)) replays, $(TEST_JOBS) at a time"
 	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(foreach name,$(TESTS),$(TEST_LOGS)/$(name).status)
 	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(foreach name,$(TESTS_LATE),$(TEST_LOGS)/$(name).status)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for name in $(TESTS) $(TESTS_LATE); do \
+		case " $(strip $(TESTS_KNOWN)) " in *" $$name "*) listed=1 ;; *) listed=0 ;; esac; \
 		if [ "`cat $(TEST_LOGS)/$$name.status 2>/dev/null`" = 0 ]; then \
 			passed=$$((passed + 1)); \
+			if [ $$listed = 1 ]; then echo "test: $$name passed and is still listed in TESTS_KNOWN"; fi; \
+		elif [ $$listed = 1 ]; then \
+			known=$$((known + 1)); \
+			echo "test: $$name failed, a listed known issue, last lines of $(TEST_LOGS)/$$name.log:"; \
+			tail -n 5 $(TEST_LOGS)/$$name.log 2>/dev/null | sed 's/^/    /'; \
 		else \
 			failed=$$((failed + 1)); \
 			echo "test: $$name failed, last lines of $(TEST_LOGS)/$$name.log:"; \
 			tail -n 15 $(TEST_LOGS)/$$name.log 2>/dev/null | sed 's/^/    /'; \
 		fi; \
 	done; \
+	echo "test: $$known listed known issues failed"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

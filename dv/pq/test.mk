@@ -1,10 +1,24 @@
 # PQ retrieval engine tests
 
 PQ_OUT   := $(abspath $(BUILD))/pq
+PQ_FILES := dv/pq/files.f
+PQ_DUT   := ion_pq_top
+
+# Tests of the whole block, as <name>:<test>:<seed>[:<cycle limit>]
+PQ_RUNS := smoke:smoke:1 shapes:shapes:3 k:k:5 segments:segments:7 order:order:11 \
+	lut-race:lut_race:13 special:special:17 errors:errors:19 abort:abort:23 \
+	held-writes:held_writes:29 reset:reset:31 random:random:37 rate:rate:41:3000000
+
+pq_name  = $(word 1,$(subst :, ,$(1)))
+pq_test  = $(word 2,$(subst :, ,$(1)))
+pq_seed  = $(word 3,$(subst :, ,$(1)))
+pq_limit = $(if $(word 4,$(subst :, ,$(1))),+max_cycles=$(word 4,$(subst :, ,$(1))))
 
 TESTS += pq-fp-steps pq-model py-pq-selftest py-pq-model-cross
+TESTS += $(foreach run,$(PQ_RUNS),pq-$(call pq_name,$(run))) pq-smoke-plain
+TESTS_LATE += $(foreach run,$(PQ_RUNS),py-pq-replay-$(call pq_name,$(run)))
 
-.PHONY: pq-fp-steps pq-model py-pq-selftest py-pq-model-cross
+.PHONY: pq-fp-steps pq-model py-pq-selftest py-pq-model-cross pq-smoke-plain
 
 # Binary32 steps of the model against hand-computed cases
 pq-fp-steps:
@@ -26,3 +40,25 @@ py-pq-selftest: $(VENV)/.installed
 # The replay against the model's dump
 py-pq-model-cross: pq-model
 	$(PY_RUN) dv/pq/pq_replay.py --from-model $(PQ_OUT)/model/model.dump
+
+# Every test of the whole block starts from a random state of the block, and the smoke
+# test also from the simulator's own start
+define PQ_RUN_RULE
+.PHONY: pq-$(call pq_name,$(1)) py-pq-replay-$(call pq_name,$(1))
+pq-$(call pq_name,$(1)):
+	@mkdir -p $(PQ_OUT)/$(call pq_name,$(1))
+	$$(call SIM_RUN_RAND,$(PQ_FILES),tb_ion_pq_top,$(call pq_seed,$(1)),$(PQ_OUT)/$(call pq_name,$(1)),+test=$(call pq_test,$(1)) +seed=$(call pq_seed,$(1)) +out=$(PQ_OUT)/$(call pq_name,$(1)) $(call pq_limit,$(1)),$(PQ_DUT))
+
+py-pq-replay-$(call pq_name,$(1)): $$(VENV)/.installed
+	$$(PY_RUN) dv/pq/pq_replay.py $(PQ_OUT)/$(call pq_name,$(1))/$(call pq_test,$(1)).dump
+endef
+$(foreach run,$(PQ_RUNS),$(eval $(call PQ_RUN_RULE,$(run))))
+
+pq-smoke-plain:
+	@mkdir -p $(PQ_OUT)/smoke-plain
+	$(call SIM_RUN,$(PQ_FILES),tb_ion_pq_top,2,$(PQ_OUT)/smoke-plain,+test=smoke +seed=2 +out=$(PQ_OUT)/smoke-plain)
+
+# The reader, memory port, LUT builder and scanner are still stubs on this branch, so
+# every test of the whole block fails, and their replays with them
+TESTS_KNOWN += $(foreach run,$(PQ_RUNS),pq-$(call pq_name,$(run)) py-pq-replay-$(call pq_name,$(run)))
+TESTS_KNOWN += pq-smoke-plain

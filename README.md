@@ -221,6 +221,11 @@ changes no real layout.
 
 ## Known issues
 
+- The PQ retrieval engine's top-level tests (`pq-smoke` to `pq-rate`, and
+  `pq-smoke-plain`) and their replays (`py-pq-replay-*`) fail while its
+  reader, memory port, LUT builder and scanner are stubs, and its file list
+  names the one-port RAM wrapper before that file is on the branch. They are
+  listed in `TESTS_KNOWN`, so `make test` reports them without failing.
 - `make synth` of build S meets the clock by the synthesis tool's layout
   estimate, but with ideal clocks and no repair 44 endpoints are below zero,
   worst -49.2 ps, from a merge node's error sum into its compensation adder's
