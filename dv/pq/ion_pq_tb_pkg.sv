@@ -357,6 +357,7 @@ package ion_pq_tb_pkg;
       now = vif.rsp;
       if (!vif.rst_n || pq_sb == null) return;
       if (now.b_valid && req.b_ready) pq_sb.note_b(now.b.resp);
+      pq_sb.desc_ar_waiting = req.ar_valid && !now.ar_ready && req.ar.id == 8;
       pq_sb.tick(now.r_valid && req.r_ready);
     endfunction
   endclass
@@ -378,6 +379,8 @@ package ion_pq_tb_pkg;
     int unsigned next_cpl;
     int unsigned cpl_answered;
     bit fetch_closed;
+    bit desc_ar_waiting;
+    bit desc_ar_at_abort;
 
     // Read streams
     int unsigned data_job;
@@ -509,10 +512,12 @@ package ion_pq_tb_pkg;
         end
       end
       fetch_closed = 1;
+      desc_ar_at_abort = desc_ar_waiting;
     endfunction
 
     function void reopen_fetch();
       fetch_closed = 0;
+      desc_ar_at_abort = 0;
     endfunction
 
     // Read address
@@ -551,7 +556,8 @@ package ion_pq_tb_pkg;
       ion_log::check(slot + count <= ring_size, $sformatf(
                      "descriptor read of %0d descriptors from slot %0d passes the end of a ring of %0d",
                      count, slot, ring_size));
-      ion_log::check(!fetch_closed, $sformatf(
+      // A fetch that was waiting for the address channel at the abort is still taken
+      ion_log::check(!fetch_closed || desc_ar_at_abort, $sformatf(
                      "descriptor %0d fetched while the ring is aborted and not enabled again",
                      cons_seen));
       rd.owner = cons_seen;
@@ -566,9 +572,11 @@ package ion_pq_tb_pkg;
         ion_log::check(!jobs[j].fetched, $sformatf("descriptor %0d fetched twice", j));
         jobs[j].fetched = 1;
         jobs[j].fetch_cycle = sys.cycle;
+        if (fetch_closed) jobs[j].abortable = 1;
         jobs[j].in_flight += 2;
       end
       cons_seen += count;
+      desc_ar_at_abort = 0;
     endfunction
 
     // A job's read stream may stop early after its error or an abort

@@ -90,6 +90,18 @@
       cfg.id_rule = '{1};
       cfgs.push_back(cfg);
       run_cfgs(cfgs);
+
+      // Pause stops fetch only, and a doorbell while paused is kept
+      $display("[%0d] a job posted while the ring is paused", sys.cycle);
+      reg_write(RegCtrl, 32'h3);
+      cfg = new("smoke-paused", 64, 16, 0, 3);
+      cfg.counts = '{12};
+      post(make_job(cfg));
+      repeat (3000) @(posedge sys.clk);
+      expect_reg(RegProd, prod, "PROD after a doorbell while paused");
+      expect_reg(RegCons, prod - 1, "CONS while paused");
+      reg_write(RegCtrl, 32'h1);
+      wait_done();
       check_idle();
       check_irq();
     endtask
