@@ -722,12 +722,20 @@ package ion_pq_env_pkg;
     // A halted ring: check its cause, then clear it and enable the ring again
     task recover_halt(logic [31:0] status);
       logic [31:0] data;
+      int unsigned cons;
       $display("[%0d] ring halted, STATUS 0x%08h, after %0d completions", sys.cycle, status,
                sb.cpl_answered);
       ion_log::check(status[4] || status[5], $sformatf("halted STATUS 0x%08h names no cause", status));
       reg_read(RegIrqCause, data);
       ion_log::check(data[1], $sformatf("IRQ_CAUSE 0x%08h lacks the halt", data));
       expect_reg(RegError, sb.last_error, "ERROR after the halt");
+
+      // A halted ring fetches nothing
+      cons = sb.cons_seen;
+      repeat (500) @(posedge sys.clk);
+      ion_log::check(sb.cons_seen == cons, $sformatf("%0d descriptors fetched while halted",
+                                                     sb.cons_seen - cons));
+      expect_reg(RegCons, sb.cons_seen, "CONS while halted");
       reg_write(RegCtrl, 32'h0);
       reg_read(RegStatus, data);
       ion_log::check(data[5:3] == 0, $sformatf("STATUS 0x%08h after clearing the halt", data));
