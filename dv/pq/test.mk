@@ -14,11 +14,11 @@ pq_test  = $(word 2,$(subst :, ,$(1)))
 pq_seed  = $(word 3,$(subst :, ,$(1)))
 pq_limit = $(if $(word 4,$(subst :, ,$(1))),+max_cycles=$(word 4,$(subst :, ,$(1))))
 
-TESTS += pq-fp-steps pq-model py-pq-selftest py-pq-model-cross
+TESTS += pq-fp-steps pq-model pq-scoreboard py-pq-selftest py-pq-model-cross
 TESTS += $(foreach run,$(PQ_RUNS),pq-$(call pq_name,$(run))) pq-smoke-plain
 TESTS_LATE += $(foreach run,$(PQ_RUNS),py-pq-replay-$(call pq_name,$(run)))
 
-.PHONY: pq-fp-steps pq-model py-pq-selftest py-pq-model-cross pq-smoke-plain
+.PHONY: pq-fp-steps pq-model pq-scoreboard py-pq-selftest py-pq-model-cross pq-smoke-plain
 
 # Binary32 steps of the model against hand-computed cases
 pq-fp-steps:
@@ -32,6 +32,10 @@ pq-fp-steps:
 # random jobs of the model alone for the replay
 pq-model:
 	$(call SIM_RUN,dv/pq/model/ref.f,tb_ion_pq_ref,1,$(PQ_OUT)/model,+dump=$(PQ_OUT)/model/model.dump)
+
+# The scoreboard on legal traffic and on traffic with one planted fault, with no design
+pq-scoreboard:
+	$(call SIM_RUN,dv/pq/sb.f,tb_ion_pq_sb,1,$(PQ_OUT)/scoreboard,)
 
 # The replay's own steps against hand cases
 py-pq-selftest: $(VENV)/.installed
