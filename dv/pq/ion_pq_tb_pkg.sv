@@ -980,6 +980,22 @@ package ion_pq_tb_pkg;
                      rec.codebook_key, rec.record[1], count, res_score, res_id, rec.idfail);
     endfunction
 
+    // Where the traffic stands, for a hung test
+    function string state();
+      string text;
+      text = $sformatf("%0d descriptors fetched, next completion %0d, %0d answered, %0d reads and %0d data beats outstanding, %0d writes unanswered",
+                       cons_seen, next_cpl, cpl_answered, reads_out, data_beats_out, wq.size());
+      if (jobs.exists(data_job)) begin
+        text = {text, $sformatf(", data stream at beat %0d of %0d of %s", data_pos,
+                                jobs[data_job].data_total, jobs[data_job].describe())};
+      end
+      if (jobs.exists(next_cpl)) begin
+        text = {text, $sformatf(", job %0d has %0d result writes and %0d read beats in flight",
+                                next_cpl, jobs[next_cpl].result_writes, jobs[next_cpl].in_flight)};
+      end
+      return text;
+    endfunction
+
     function bit all_fetched_done();
       foreach (jobs[j]) if (jobs[j].fetched && !jobs[j].done) return 0;
       return 1;

@@ -49,15 +49,6 @@ module tb_ion_pq_top;
 
   always @(posedge clk) sys.cycle <= sys.cycle + 1;
 
-  // Cycle watchdog, separate from any wall-clock limit
-  initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
-  end
-
-  always @(posedge clk) begin
-    if (sys.cycle > max_cycles) $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
-  end
-
   // Run the test
   ion_pq_env env;
   bit env_built;
@@ -76,6 +67,18 @@ module tb_ion_pq_top;
     env.run();
     if (ion_tb_pkg::ion_log::errors != 0) $fatal(1, "%0d errors", ion_tb_pkg::ion_log::errors);
     $finish;
+  end
+
+  // Cycle watchdog, separate from any wall-clock limit
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+  end
+
+  always @(posedge clk) begin
+    if (sys.cycle > max_cycles) begin
+      if (env_built) $display("watchdog: %s", env.sb.state());
+      $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+    end
   end
 
   // Watch, then step the memory on every edge
