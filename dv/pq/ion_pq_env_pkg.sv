@@ -94,6 +94,7 @@ package ion_pq_env_pkg;
     int unsigned ring_size;
     addr_t cpl_base;
     int unsigned prod;
+    int unsigned rung;
     int unsigned cpl_idx_seen;
     bit halt_expected;
     logic [31:0] irq_enable;
@@ -187,6 +188,7 @@ package ion_pq_env_pkg;
       drv.read_lock = new(1);
       drv.write_lock = new(1);
       prod = 0;
+      rung = 0;
       cpl_idx_seen = 0;
       ring_size = 0;
       halt_expected = 0;
@@ -293,6 +295,7 @@ package ion_pq_env_pkg;
       ring_size = size;
       cpl_base = cpl;
       prod = 0;
+      rung = 0;
       cpl_idx_seen = 0;
       sb.set_ring(base, size, cpl);
       reg_write(RegIrqEnable, irq_enable);
@@ -650,6 +653,9 @@ package ion_pq_env_pkg;
       addr_t slot;
       while (prod - cpl_idx_seen >= ring_size) begin
         logic [31:0] idx;
+
+        // Ring for the jobs already written, which must complete to make room
+        if (rung != prod) doorbell();
         reg_read(RegCplIdx, idx);
         note_cpl_idx(idx);
         if (prod - cpl_idx_seen >= ring_size) repeat (50) @(posedge sys.clk);
@@ -679,10 +685,11 @@ package ion_pq_env_pkg;
       end
       sb.add_job(rec);
       prod++;
-      if (ring_now) reg_write(RegProd, prod);
+      if (ring_now) doorbell();
     endtask
 
     task doorbell();
+      rung = prod;
       reg_write(RegProd, prod);
     endtask
 
