@@ -658,7 +658,11 @@ package ion_pq_env_pkg;
         if (rung != prod) doorbell();
         reg_read(RegCplIdx, idx);
         note_cpl_idx(idx);
-        if (prod - cpl_idx_seen >= ring_size) repeat (50) @(posedge sys.clk);
+        if (prod - cpl_idx_seen >= ring_size) begin
+          bit recovered;
+          service_halt(recovered);
+          repeat (50) @(posedge sys.clk);
+        end
       end
       rec.index = prod;
       slot = ring_base + addr_t'(prod % ring_size) * PqDescBytes;
@@ -705,17 +709,14 @@ package ion_pq_env_pkg;
     task wait_done(longint unsigned limit = 3_000_000);
       longint unsigned start;
       logic [31:0] data;
+      bit recovered;
       start = sys.cycle;
       forever begin
         reg_read(RegCplIdx, data);
         note_cpl_idx(data);
         if (data == prod && sb.all_done()) break;
-        reg_read(RegStatus, data);
-        if (data[3] && !data[2]) begin
-          if (!halt_expected) ion_log::fail($sformatf("ring halted, STATUS 0x%08h", data));
-          recover_halt(data);
-          continue;
-        end
+        service_halt(recovered);
+        if (recovered) continue;
         if (sys.cycle - start > limit) begin
           ion_log::fail($sformatf("%0d of %0d jobs completed after %0d cycles", sb.cpl_answered,
                                   prod, limit));
@@ -723,6 +724,28 @@ package ion_pq_env_pkg;
           break;
         end
         repeat (rng.range(100, 400)) @(posedge sys.clk);
+      end
+
+      // A planned halt may come with the last completion
+      if (halt_expected) begin
+        start = sys.cycle;
+        do begin
+          service_halt(recovered);
+          if (!recovered) repeat (50) @(posedge sys.clk);
+        end while (!recovered && sys.cycle - start < 20_000);
+        ion_log::check(recovered, "no halt after a planned descriptor read or completion write error");
+      end
+    endtask
+
+    // Recover a ring that halted and has finished its fetched jobs
+    task automatic service_halt(output bit recovered);
+      logic [31:0] data;
+      recovered = 0;
+      reg_read(RegStatus, data);
+      if (data[3] && !data[2]) begin
+        if (!halt_expected) ion_log::fail($sformatf("ring halted, STATUS 0x%08h", data));
+        recover_halt(data);
+        recovered = 1;
       end
     endtask
 

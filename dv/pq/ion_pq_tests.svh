@@ -71,7 +71,6 @@
       expect_reg(RegCtrl, 32'h0, "CTRL after an abort of an idle ring");
     endtask
 
-
     // One small job of each metric
     task test_smoke();
       ion_pq_job_cfg cfg;
@@ -217,6 +216,26 @@
       axi.lat_max = 300;
       check_idle();
 
+      // Ring writes are refused while the ring is disabled but busy
+      $display("[%0d] ring writes while busy", sys.cycle);
+      begin
+        ion_pq_job_rec busy;
+        logic [31:0] data;
+        cfg = new("busy", 128, 8, 1, 20);
+        cfg.counts = '{2000, 2000};
+        busy = make_job(cfg);
+        post(busy);
+        wait_phase(busy, "codebook");
+        reg_write(RegCtrl, 32'h0);
+        reg_read(RegStatus, data);
+        ion_log::check(data[2:0] == 3'b100, $sformatf("STATUS 0x%08h of a disabled ring with a job", data));
+        reg_write(RegRingSize, 32'd4);
+        reg_read(RegStatus, data);
+        ion_log::check(data[6], $sformatf("STATUS 0x%08h after a ring write while busy", data));
+        expect_reg(RegRingSize, ring_size, "RING_SIZE after a ring write while busy");
+        wait_done();
+      end
+
       // The ring's wrap, with the ring across a page so that fetch bursts split there
       foreach (WrapSizes[w]) begin
         $display("[%0d] ring of %0d wrapping", sys.cycle, WrapSizes[w]);
@@ -232,7 +251,6 @@
       end
       check_irq();
     endtask
-
 
     // A job for a second run over the same inputs, with its own result array
     function ion_pq_job_rec rerun_of(ion_pq_job_rec first);
@@ -464,9 +482,45 @@
         recs.push_back(make_job(cfg));
         run_jobs(recs);
       end
+
+      // Abort a halted ring, then run the jobs that it had not fetched
+      $display("[%0d] abort while halted", sys.cycle);
+      recs.delete();
+      cfg = new("halting", 64, 8, 0, 5);
+      cfg.counts = '{30};
+      cfg.err = ErrDesc;
+      recs.push_back(make_job(cfg));
+      for (int i = 0; i < 9; i++) recs.push_back(make_job(random_cfg($sformatf("after-halt-%0d", i), 100, 2)));
+      foreach (recs[i]) post(recs[i], 0);
+      doorbell();
+      wait_halt();
+      abort_ring("while halted");
+      halt_expected = 0;
+      begin
+        logic [31:0] data;
+        reg_read(RegStatus, data);
+        ion_log::check(data[5:3] == 0, $sformatf("STATUS 0x%08h after the abort of a halted ring", data));
+      end
+      enable();
+      wait_done();
       check_idle(0);
     endtask
 
+    // Wait until the ring halts and its fetched jobs are done
+    task wait_halt();
+      logic [31:0] data;
+      longint unsigned start;
+      start = sys.cycle;
+      forever begin
+        reg_read(RegStatus, data);
+        if (data[3] && !data[2]) return;
+        if (sys.cycle - start > 200_000) begin
+          ion_log::fail($sformatf("the ring never halted, STATUS 0x%08h", data));
+          return;
+        end
+        repeat (100) @(posedge sys.clk);
+      end
+    endtask
 
     // Wait until a job reaches a phase
     task wait_phase(ion_pq_job_rec rec, string phase);
@@ -546,7 +600,6 @@
       check_idle(0);
     endtask
 
-
     // Write responses held back while short jobs follow a long one
     task test_held_writes();
       ion_pq_job_cfg cfgs[$];
@@ -613,7 +666,6 @@
         check_idle();
       end
     endtask
-
 
     // Random jobs with errors, invalid descriptors and aborts
     task test_random();

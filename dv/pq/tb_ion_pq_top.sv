@@ -71,7 +71,7 @@ module tb_ion_pq_top;
 
   // Cycle watchdog, separate from any wall-clock limit
   initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 1_000_000;
   end
 
   always @(posedge clk) begin

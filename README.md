@@ -221,10 +221,9 @@ changes no real layout.
 
 ## Known issues
 
-- The PQ retrieval engine's top-level tests (`pq-smoke` to `pq-rate`, and
-  `pq-smoke-plain`) and their replays (`py-pq-replay-*`) fail while its
-  reader, memory port, LUT builder and scanner are stubs, and its file list
-  names the one-port RAM wrapper before that file is on the branch. They are
+- The PQ retrieval engine's `RING_SIZE` reads 1 after reset, where its
+  specification gives zero, so `pq-smoke`, `pq-smoke-plain` and `pq-reset`
+  fail at their reset value checks and pass every other check. They are
   listed in `TESTS_KNOWN`, so `make test` reports them without failing.
 - `make synth` of build S meets the clock by the synthesis tool's layout
   estimate, but with ideal clocks and no repair 44 endpoints are below zero,
