@@ -94,12 +94,20 @@ own start. Each writes ``build/pq/<name>/<test>.dump``, which its
        equal, identifier wrap and arrays, k past the items), with no design
    * - ``py-pq-selftest``
      - the replay's steps and a hand-ranked job
+   * - ``pq-scoreboard``
+     - the scoreboard on legal traffic of whole jobs, with no design, and on
+       17 faults planted one at a time (a skipped, repeated or overlong read,
+       a page crossing, a wrong ID, a wrong result bit or a byte past the
+       last result, a wrong record count or cookie, an early or out-of-order
+       completion, a read still in flight, a stray or missing identifier read,
+       a stray write and a fetch past ``PROD``), each of which it must flag
    * - ``py-pq-model-cross``
-     - the replay against 24 random jobs of the model alone, special values
+     - the replay against 48 random jobs of the model alone, special values
        in every third
    * - ``pq-smoke``
-     - reset values, the register port rules, one small job of each metric,
-       and a doorbell while paused
+     - reset values, the register port rules (unmapped addresses, read-only
+       registers, byte strobes, refused ring writes), one small job of each
+       metric, and a doorbell while paused
    * - ``pq-shapes``
      - the nine shapes in both metrics
    * - ``pq-k``
@@ -108,8 +116,9 @@ own start. Each writes ``build/pq/<name>/<test>.dump``, which its
      - 1, 2 and 64 segments, empty segments, jobs of only empty segments
        between full jobs, partial last beats, code, identifier and result
        arrays across 4 KB pages, identifier arrays and bases mixed at a
-       latency of 290 to 300 cycles, and rings of 4, 1 and 8 that wrap, the
-       ring of 4 across a page
+       latency of 290 to 300 cycles, a ring write refused while the ring is
+       disabled but busy, and rings of 4, 1 and 8 that wrap, the ring of 4
+       across a page
    * - ``pq-order``
      - twelve random jobs, run again under another memory seed and timing,
        with the same bytes
@@ -125,7 +134,8 @@ own start. Each writes ``build/pq/<name>/<test>.dump``, which its
        first, a middle and the last code beat, an identifier read, a result
        write and a completion write, each followed at once by two jobs;
        every kind of invalid descriptor; an invalid descriptor and a failed
-       descriptor read behind a job of 16,384 items
+       descriptor read behind a job of 16,384 items; an abort of a halted
+       ring
    * - ``pq-abort``
      - abort in the segment table, query, codebook, codes, drain and write
        phases, and while paused, each followed by jobs checked bit for bit
@@ -153,6 +163,33 @@ fails below the specification's 85%. It then runs 32 back-to-back jobs of
 4,096 items at D = 128 and M = 16 and prints the share of read data cycles
 that carry their query, codebook and code beats. The specification gives no
 target for that figure, so it is printed only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Target of make
+   * - code beats in the scan's read data cycles, M = 8
+     - 92.5%
+     - at least 85%
+     - ``pq-rate``
+   * - the same, M = 16
+     - 93.4%
+     - at least 85%
+     - ``pq-rate``
+   * - the same, M = 32
+     - 93.6%
+     - at least 85%
+     - ``pq-rate``
+   * - data beats over 32 back-to-back jobs of 4,096 items
+     - 92.0%
+     - none given
+     - ``pq-rate``
+
+The memory model leaves 5% of the read data cycles empty at random, so no
+figure can exceed about 95%.
 
 Known weaknesses
 ----------------

@@ -28,10 +28,9 @@ pq-fp-steps:
 		dv/pq/model/ion_pq_fp.c
 	$(PQ_OUT)/ion_pq_fp_check
 
-# The model and its steps over DPI against hand cases, with no design; it also dumps
-# random jobs of the model alone for the replay
+# The model and its steps over DPI against hand cases, with no design
 pq-model:
-	$(call SIM_RUN,dv/pq/model/ref.f,tb_ion_pq_ref,1,$(PQ_OUT)/model,+dump=$(PQ_OUT)/model/model.dump)
+	$(call SIM_RUN,dv/pq/model/ref.f,tb_ion_pq_ref,1,$(PQ_OUT)/model,)
 
 # The scoreboard on legal traffic and on traffic with one planted fault, with no design
 pq-scoreboard:
@@ -41,9 +40,10 @@ pq-scoreboard:
 py-pq-selftest: $(VENV)/.installed
 	$(PY_RUN) dv/pq/pq_replay.py --selftest
 
-# The replay against the model's dump
-py-pq-model-cross: pq-model
-	$(PY_RUN) dv/pq/pq_replay.py --from-model $(PQ_OUT)/model/model.dump
+# The replay against random jobs of the model alone, dumped by a run of its own
+py-pq-model-cross: $(VENV)/.installed
+	$(call SIM_RUN,dv/pq/model/ref.f,tb_ion_pq_ref,1,$(PQ_OUT)/model-cross,+dump=$(PQ_OUT)/model-cross/model.dump)
+	$(PY_RUN) dv/pq/pq_replay.py --from-model $(PQ_OUT)/model-cross/model.dump
 
 # Every test of the whole block starts from a random state of the block, and the smoke
 # test also from the simulator's own start

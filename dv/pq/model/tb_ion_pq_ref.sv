@@ -278,7 +278,7 @@ module tb_ion_pq_ref;
     $display("checking the ranking of both metrics");
     check_ranking(0);
     check_ranking(1);
-    if ($value$plusargs("dump=%s", dump_path)) random_jobs(dump_path, 24);
+    if ($value$plusargs("dump=%s", dump_path)) random_jobs(dump_path, 48);
     $display("%0d checks, %0d errors", passed + failed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "model checks failed");
     $finish;
