@@ -170,7 +170,7 @@ target for that figure, so it is printed only.
    * - Figure
      - Measured
      - Target
-     - Target of make
+     - Make target
    * - code beats in the scan's read data cycles, M = 8
      - 92.5%
      - at least 85%

@@ -1,10 +1,4 @@
-#!/usr/bin/env python3
-"""Independent replay of PQ retrieval engine jobs.
-
-Reads a dump written by the top-level testbench, or by the reference model
-alone, recomputes every job's lookup table, scores, ranking and identifiers
-with NumPy, and compares them bit for bit with the results in the dump.
-"""
+# Independent replay of PQ retrieval engine jobs
 
 import argparse
 import sys
@@ -285,7 +279,7 @@ def selftest(chk):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Replay the PQ jobs of a dump bit for bit")
     parser.add_argument("dump", nargs="?", help="dump of a top-level test")
     parser.add_argument("--from-model", help="dump of the reference model alone")
     parser.add_argument("--selftest", action="store_true", help="check the replay's own steps")
