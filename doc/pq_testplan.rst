@@ -204,3 +204,8 @@ Known weaknesses
   and the items, only where no job since reset failed a read or was aborted.
 - The interrupt is checked after each answered completion and at rest, not
   in every cycle against ``IRQ_CAUSE``.
+- The scoreboard takes the specification to mean one identifier read per
+  result with an identifier array. An engine that shared one read between
+  results in the same beat would fail it.
+- Each job is given at most one read or write error, so the order in which a
+  job's first failure is chosen among several is not tested.
