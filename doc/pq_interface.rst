@@ -65,9 +65,9 @@ Reset
 While ``rst_n`` is low every valid and ready output of both ports is low and
 ``irq_o`` is low. Reset abandons every transaction in flight, so the memory
 behind the manager port must be reset with the engine. After reset the ring is
-disabled with its base, size, completion base and indices at zero, every
-counter is zero, and a register access in the first cycle after reset
-completes normally.
+disabled with its base, completion base and indices at zero and its size at
+one, every other register reads zero, and a register access in the first cycle
+after reset completes normally.
 
 Memory formats
 --------------
@@ -255,9 +255,11 @@ Status bits
      - reserved
      - zero
 
-A job that fails a read stops at its first failure, so at most one of the bits
-2 to 5 is set. A job with any of the bits 0 to 5 or 9 writes no results and has
-a result count of zero.
+A job that fails a read issues no further reads. Reads already in flight may
+fail too, and each failure sets the bit of its kind, so more than one of the
+bits 2 to 5 can be set. A job with any of the bits 0 to 5 or 9 writes no
+results and has a result count of zero. The cookie in the record of a job
+with ``desc_read_err`` is undefined.
 
 Register map
 ------------
@@ -316,7 +318,8 @@ every other access. Byte strobes select the bytes that a write changes.
    * - 0x028
      - ``RING_SIZE``
      - RW
-     - ring size in descriptors, a power of two from 1 to 65,536
+     - ring size in descriptors, a power of two from 1 to 65,536 (1 after
+       reset)
    * - 0x02C, 0x030
      - ``CPL_BASE_LO``, ``CPL_BASE_HI``
      - RW
@@ -340,11 +343,13 @@ every other access. Byte strobes select the bytes that a write changes.
    * - 0x048, 0x04C
      - ``ITEMS_LO``, ``ITEMS_HI``
      - RO
-     - items scored, 64 bits
+     - items scored, 64 bits, those of jobs that later fail or are aborted
+       included
    * - 0x050, 0x054
      - ``INSERTED_LO``, ``INSERTED_HI``
      - RO
-     - candidates inserted into the list, 64 bits
+     - candidates inserted into the list, 64 bits, those of jobs that later
+       fail or are aborted included
    * - 0x058, 0x05C
      - ``BUSY_LO``, ``BUSY_HI``
      - RO
@@ -418,7 +423,8 @@ AXI4 manager use
      - up to 16 beats
    * - identifier reads
      - ARID 10 to 15, the next one for each read
-     - one beat, at the identifier's address rounded down to 32 bytes
+     - one beat for each result whose segment has an identifier array, at the
+       identifier's address rounded down to 32 bytes
    * - result and completion writes
      - AWID 0
      - results up to 16 beats, the completion record one beat

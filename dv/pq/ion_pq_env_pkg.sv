@@ -53,10 +53,10 @@ package ion_pq_env_pkg;
   localparam int unsigned SpecialRows = 8;
 
   // Registers that read zero after reset
-  localparam logic [11:0] ResetZeroRegs[15] = '{
-      RegRingBaseLo, RegRingBaseHi, RegRingSize, RegCplBaseLo, RegCplBaseHi, RegProd, RegCons,
-      RegCplIdx, RegJobs, RegItemsLo, RegItemsHi, RegInsertedLo, RegInsertedHi, RegBusyLo,
-      RegBusyHi};
+  localparam logic [11:0] ResetZeroRegs[16] = '{
+      RegRingBaseLo, RegRingBaseHi, RegCplBaseLo, RegCplBaseHi, RegProd, RegCons, RegCplIdx,
+      RegJobs, RegItemsLo, RegItemsHi, RegInsertedLo, RegInsertedHi, RegBusyLo, RegBusyHi,
+      RegIrqEnable, RegError};
 
   // Shapes
   localparam int unsigned Dims[3] = '{64, 128, 256};
@@ -247,6 +247,7 @@ package ion_pq_env_pkg;
       expect_reg(RegStatus, 32'h0, "STATUS after reset");
       expect_reg(RegCtrl, 32'h0, "CTRL after reset");
       expect_reg(RegIrqCause, 32'h0, "IRQ_CAUSE after reset");
+      expect_reg(RegRingSize, 32'h1, "RING_SIZE after reset");
       foreach (ResetZeroRegs[i]) expect_reg(ResetZeroRegs[i], 32'h0, reg_name(ResetZeroRegs[i]));
       ion_log::check(reg_vif.irq == 0, "irq_o high after reset");
     endtask

@@ -62,6 +62,3 @@ pq-smoke-plain:
 	@mkdir -p $(PQ_OUT)/smoke-plain
 	$(call SIM_RUN,$(PQ_FILES),tb_ion_pq_top,2,$(PQ_OUT)/smoke-plain,+test=smoke +seed=2 +out=$(PQ_OUT)/smoke-plain)
 
-# RING_SIZE reads 1 after reset, where the specification gives zero, so the tests that
-# check the reset values fail at that check
-TESTS_KNOWN += pq-smoke pq-smoke-plain pq-reset

@@ -267,10 +267,6 @@ changes no real layout.
 
 ## Known issues
 
-- The PQ retrieval engine's `RING_SIZE` reads 1 after reset, where its
-  specification gives zero, so `pq-smoke`, `pq-smoke-plain` and `pq-reset`
-  fail at their reset value checks and pass every other check. They are
-  listed in `TESTS_KNOWN`, so `make test` reports them without failing.
 - `make synth` of build S meets the clock by the synthesis tool's layout
   estimate with 26.0 ps to spare, but with ideal clocks and no repair 20
   endpoints are below zero, worst -101.8 ps, none of them in the arithmetic:
