@@ -21,6 +21,7 @@ rtl/ion_pq_topk_cell.sv
 rtl/ion_pq_topk_list.sv
 rtl/ion_pq_topk_filter.sv
 rtl/ion_pq_topk.sv
+rtl/ion_pq_out_write.sv
 rtl/ion_pq_out.sv
 rtl/ion_pq_memport.sv
 rtl/ion_pq_top.sv

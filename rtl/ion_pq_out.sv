@@ -38,162 +38,242 @@ module ion_pq_out
 
   localparam int unsigned NumSlots = Cfg.slots;
   localparam int unsigned Entries = Cfg.result_entries;
+  localparam int unsigned EntryWidth = idx_width(Entries);
+  localparam int unsigned PointerWidth = EntryWidth + 1;
   localparam int unsigned EntriesPerBeat = BeatBytes / ResultBytes;
-  localparam int unsigned Rows = Entries / EntriesPerBeat;
-  localparam int unsigned RowWidth = idx_width(Rows);
-  localparam int unsigned BeatCountWidth = RowWidth + 1;
+  localparam int unsigned ColumnWidth = idx_width(EntriesPerBeat);
+  localparam int unsigned WindowEntries = Cfg.id_reads;
+  localparam int unsigned WindowRows = WindowEntries / EntriesPerBeat;
+  localparam int unsigned RowWidth = idx_width(WindowRows);
+  localparam int unsigned RowPointerWidth = RowWidth + 1;
+  localparam int unsigned IndexWidth = RowWidth + ColumnWidth;
   localparam int unsigned RuleAddrWidth = SlotWidth + SegWidth;
   localparam int unsigned RuleWidth = $bits(pq_id_rule_t);
-  localparam int unsigned ScoreWordWidth = 32 + 32 + 1;
   localparam int unsigned ReqDepth = 8;
   localparam int unsigned ReqCountWidth = $clog2(ReqDepth + 1);
   localparam int unsigned TrackDepth = 8;
   localparam int unsigned TrackCountWidth = $clog2(TrackDepth + 1);
-  localparam int unsigned WordSelWidth = 3;
-  localparam int unsigned BurstWidth = $clog2(MaxBurstBeats + 1);
-  localparam int unsigned BurstCountWidth = 8;
-  localparam int unsigned BackDepth = 4;
+  localparam int unsigned StartCountWidth = $clog2(NumSlots + 1);
+  localparam int unsigned WordSelWidth = idx_width(BeatBytes / 4);
 
-  typedef logic [CellWidth-1:0] rank_t;
-  typedef logic [RowWidth-1:0] row_t;
-  typedef logic [BeatCountWidth-1:0] beats_t;
-  typedef logic [BurstWidth-1:0] burst_t;
-  typedef logic [BurstCountWidth-1:0] bursts_t;
+  typedef logic [PointerWidth-1:0] pointer_t;
+  typedef logic [RowPointerWidth-1:0] row_pointer_t;
+  typedef logic [IndexWidth-1:0] index_t;
 
-  // Job of a slot
+  // Result as the buffer holds it
   typedef struct packed {
-    logic [AddrWidth-1:0] result_addr;
-    logic [AddrWidth-1:0] cpl_addr;
-    logic [31:0]          cookie;
-    logic [31:0]          seq;
-  } slot_job_t;
-
-  // Result in the rule lookup stage
-  typedef struct packed {
-    rank_t               rank;
     logic [31:0]         score;
+    logic [SegWidth-1:0] seg;
     logic [PosWidth-1:0] pos;
-  } lookup_t;
+  } entry_t;
+
+  // First entry of a job in the buffer
+  typedef struct packed {
+    pointer_t             pointer;
+    logic [SlotWidth-1:0] slot;
+  } start_t;
 
   // Identifier read waiting for its ID
   typedef struct packed {
-    rank_t                   rank;
-    logic [AddrWidth-1:0]    addr;
+    logic [AddrWidth-1:0] addr;
+    index_t               index;
+    logic [SlotWidth-1:0] slot;
   } id_req_t;
 
   // Identifier read in flight
   typedef struct packed {
-    rank_t                   rank;
+    index_t                  index;
     logic [WordSelWidth-1:0] word;
+    logic [SlotWidth-1:0]    slot;
   } id_track_t;
 
-  // Job waiting for its write responses and completion
-  typedef struct packed {
-    logic [SlotWidth-1:0] slot;
-    bursts_t              bursts;
-    logic [KWidth-1:0]    count;
-    pq_status_t           status;
-  } back_job_t;
+  // Result buffer
+  pointer_t                                 write_pointer_q;
+  pointer_t                                 read_pointer_q;
+  logic                                     buffer_full;
+  logic                                     buffer_filled;
+  logic                                     take_result;
+  entry_t                                   take_entry;
+  entry_t                                   fetched;
+  logic                                     start_push;
+  logic                                     start_room;
+  logic                                     start_valid;
+  logic                                     start_pop;
+  start_t                                   start_head;
+  logic         [StartCountWidth-1:0]       start_count;
 
-  typedef enum logic [1:0] {
-    FrontCollect,
-    FrontAddress,
-    FrontRead,
-    FrontData
-  } front_state_e;
+  // Resolver, stage 0: read the buffer and take a window entry
+  logic                                     job_first;
+  logic                                     opens_row;
+  row_pointer_t                             alloc_row_q;
+  logic         [       RowWidth-1:0]       open_row_q;
+  logic         [    ColumnWidth-1:0]       fill_q;
+  logic         [      SlotWidth-1:0]       slot_q;
+  row_pointer_t                             rows_used;
+  logic                                     row_room;
+  logic         [  ReqCountWidth-1:0]       reads_ahead;
+  logic                                     read_room;
+  logic                                     resolve_go;
+  index_t                                   entry_index;
+  logic         [      SlotWidth-1:0]       entry_slot;
 
-  typedef enum logic [2:0] {
-    BackIdle,
-    BackWait,
-    BackAddress,
-    BackData,
-    BackResponse
-  } back_state_e;
+  // Stage 1: buffer data, rule read
+  logic                                     fetch_valid_q;
+  index_t                                   fetch_index_q;
+  logic         [      SlotWidth-1:0]       fetch_slot_q;
 
-  // Slot jobs
-  slot_job_t                       slot_job_q      [NumSlots];
+  // Stage 2: rule data, identifier sums
+  logic                                     lookup_valid_q;
+  index_t                                   lookup_index_q;
+  logic         [      SlotWidth-1:0]       lookup_slot_q;
+  logic         [               31:0]       lookup_score_q;
+  logic         [       PosWidth-1:0]       lookup_pos_q;
+  logic         [      RuleWidth-1:0]       rule_bits;
+  pq_id_rule_t                              rule;
 
-  // Rule lookup and result capture
-  logic                            lookup_valid_q;
-  lookup_t                         lookup_q;
-  logic                            take_result;
-  logic      [   RuleWidth-1:0]    rule_bits;
-  pq_id_rule_t                     rule;
-  logic      [AddrWidth-1:0]       id_addr;
-  logic      [ScoreWordWidth-1:0]  score_word;
-  logic                            write_valid_q;
-  rank_t                           write_rank_q;
-  logic      [ScoreWordWidth-1:0]  write_word_q;
-  logic      [Entries-1:0]         resolved_q;
-  logic      [Entries-1:0]         resolved_set;
+  // Stage 3: place into the window
+  logic                                     place_valid_q;
+  index_t                                   place_index_q;
+  logic         [      SlotWidth-1:0]       place_slot_q;
+  logic         [               31:0]       place_score_q;
+  logic         [               31:0]       place_id_q;
+  logic                                     place_array_q;
+  logic         [      AddrWidth-1:0]       place_addr_q;
+
+  // Window
+  logic         [               31:0]       window_score_q  [WindowEntries];
+  logic         [               31:0]       window_id_q     [WindowEntries];
+  logic         [  WindowEntries-1:0]       ready_q;
+  logic         [  WindowEntries-1:0]       ready_set;
+  logic         [  WindowEntries-1:0]       ready_clear;
+  row_pointer_t                             take_row_q;
+  logic         [ EntriesPerBeat-1:0]       row_ready;
+  logic         [ EntriesPerBeat-1:0][31:0] row_scores;
+  logic         [ EntriesPerBeat-1:0][31:0] row_ids;
+  logic         [ EntriesPerBeat-1:0]       row_mask;
+  logic                                     row_take;
+  logic         [       NumSlots-1:0]       id_failed_q;
 
   // Identifier reads
-  logic                            req_push;
-  logic                            req_valid;
-  logic                            req_pop;
-  id_req_t                         req_head;
-  logic      [ReqCountWidth-1:0]   req_count;
-  logic                            id_ar_valid_q;
-  pq_rd_req_t                      id_ar_q;
-  logic      [IdWidth-1:0]         next_id_q;
-  logic      [IdReadIds-1:0]       track_push;
-  logic      [IdReadIds-1:0]       track_pop;
-  logic      [IdReadIds-1:0]       track_room;
-  id_track_t                       track_head      [IdReadIds];
-  id_track_t                       track_new;
-  logic      [IdReadIds-1:0]       track_valid;
-  logic      [IdWidth-1:0]         id_index;
-  logic      [IdReadIds-1:0]       next_select;
-  id_track_t                       id_done;
-  logic                            id_failed_q;
-  logic      [31:0]                id_word;
+  logic                                     req_push;
+  logic                                     req_valid;
+  logic                                     req_pop;
+  id_req_t                                  req_head;
+  logic         [  ReqCountWidth-1:0]       req_count;
+  logic                                     id_ar_valid_q;
+  pq_rd_req_t                               id_ar_q;
+  logic         [        IdWidth-1:0]       next_id_q;
+  logic         [        IdWidth-1:0]       id_index;
+  logic         [      IdReadIds-1:0]       next_select;
+  logic         [      IdReadIds-1:0]       track_push;
+  logic         [      IdReadIds-1:0]       track_pop;
+  logic         [      IdReadIds-1:0]       track_room;
+  logic         [      IdReadIds-1:0]       track_valid;
+  id_track_t                                track_head      [    IdReadIds];
+  id_track_t                                track_new;
+  id_track_t                                id_done;
+  logic         [               31:0]       id_word;
 
-  // Front of the job: collect, then write the results
-  front_state_e                    front_state_q;
-  logic      [SlotWidth-1:0]       front_slot_q;
-  logic      [KWidth-1:0]          front_count_q;
-  pq_status_t                      front_status_q;
-  beats_t                          total_beats_q;
-  beats_t                          beat_q;
-  beats_t    [EntriesPerBeat-1:0]  bank_beat_q;
-  burst_t                          burst_left_q;
-  bursts_t                         bursts_q;
-  logic      [AddrWidth-1:0]       beat_addr;
-  burst_t                          burst;
-  logic      [7:0]                 page_beats;
-  beats_t                          beats_left;
-  logic                            beat_ready;
-  logic      [EntriesPerBeat-1:0]  beat_mask;
-  logic      [ScoreWordWidth-1:0]  score_rd         [EntriesPerBeat];
-  logic      [31:0]                id_rd            [EntriesPerBeat];
-  logic                            bank_read;
-  logic                            front_aw;
-  logic                            front_w;
-  logic                            front_w_valid_q;
-  pq_wr_beat_t                     front_w_q;
-  logic                            back_push;
-  back_job_t                       back_new;
+  // Stage of a returned identifier
+  logic                                     answer_valid_q;
+  index_t                                   answer_index_q;
+  logic         [      SlotWidth-1:0]       answer_slot_q;
+  logic         [               31:0]       answer_word_q;
+  logic                                     answer_failed_q;
 
-  // Back of the job: responses and completion
-  back_state_e                     back_state_q;
-  logic                            back_valid;
-  logic                            back_pop;
-  back_job_t                       back_head;
-  logic      [$clog2(BackDepth+1)-1:0] back_count;
-  bursts_t                         b_count_q       [NumSlots];
-  logic      [NumSlots-1:0]        b_err_q;
-  logic                            cpl_b_err_q;
-  pq_status_t                      back_status;
-  logic                            back_aw;
-  logic                            back_w;
+  // Take results into the buffer in rank order
+  assign buffer_full = (write_pointer_q[EntryWidth] != read_pointer_q[EntryWidth]) &&
+      (write_pointer_q[EntryWidth-1:0] == read_pointer_q[EntryWidth-1:0]);
+  assign buffer_filled = (write_pointer_q != read_pointer_q);
+  assign result_ready = !buffer_full;
+  assign take_result = result_valid && result_ready;
+  assign take_entry = '{score: result.score, seg: result.seg, pos: result.pos};
 
-  // Slot jobs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+    end else if (take_result) begin
+      write_pointer_q <= write_pointer_q + pointer_t'(1);
+    end
+  end
+
+  ion_ram_1r1w #(
+      .Depth(Entries),
+      .Width($bits(entry_t))
+  ) u_results (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (take_result),
+      .wr_addr(write_pointer_q[EntryWidth-1:0]),
+      .wr_data(take_entry),
+      .rd_en  (resolve_go),
+      .rd_addr(read_pointer_q[EntryWidth-1:0]),
+      .rd_data(fetched)
+  );
+
+  // Note where each job starts
+  // Every job in the buffer holds a slot, so the queue never fills
+  assign start_push = take_result && (result.rank == '0);
+
+  ion_fifo #(
+      .data_t(start_t),
+      .Depth (NumSlots)
+  ) u_starts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (start_push),
+      .in_ready (start_room),
+      .in_data  ('{pointer: write_pointer_q, slot: result.slot}),
+      .out_valid(start_valid),
+      .out_ready(start_pop),
+      .out_data (start_head),
+      .count    (start_count)
+  );
+
+  // Read the next entry once its window row and its identifier read have room
+  // A job's first entry opens a new row, so that each row holds one beat of one job. Every
+  // stage between here and the request queue may push a read, so all of them count.
+  assign job_first = start_valid && (start_head.pointer == read_pointer_q);
+  assign opens_row = job_first || (fill_q == '0);
+  assign rows_used = alloc_row_q - take_row_q;
+  assign row_room = (rows_used != row_pointer_t'(WindowRows));
+  assign reads_ahead = req_count + ReqCountWidth'(fetch_valid_q) + ReqCountWidth'(lookup_valid_q) +
+      ReqCountWidth'(place_valid_q);
+  assign read_room = (reads_ahead < ReqCountWidth'(ReqDepth));
+  assign resolve_go = buffer_filled && (!opens_row || row_room) && read_room;
+  assign start_pop = resolve_go && job_first;
+  assign entry_index = opens_row ? {alloc_row_q[RowWidth-1:0], ColumnWidth'(0)} :
+      {open_row_q, fill_q};
+  assign entry_slot = job_first ? start_head.slot : slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pointer_q <= '0;
+      alloc_row_q    <= '0;
+      open_row_q     <= '0;
+      fill_q         <= '0;
+      slot_q         <= '0;
+      fetch_valid_q  <= 1'b0;
+    end else begin
+      fetch_valid_q <= resolve_go;
+      if (resolve_go) begin
+        read_pointer_q <= read_pointer_q + pointer_t'(1);
+        slot_q         <= entry_slot;
+        if (opens_row) begin
+          alloc_row_q <= alloc_row_q + row_pointer_t'(1);
+          open_row_q  <= alloc_row_q[RowWidth-1:0];
+          fill_q      <= ColumnWidth'(1);
+        end else begin
+          fill_q <= fill_q + ColumnWidth'(1);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (slot_open_valid) begin
-      slot_job_q[slot_open.slot].result_addr <= slot_open.job.result_addr;
-      slot_job_q[slot_open.slot].cpl_addr    <= slot_open.job.cpl_addr;
-      slot_job_q[slot_open.slot].cookie      <= slot_open.job.cookie;
-      slot_job_q[slot_open.slot].seq         <= slot_open.job.seq;
+    if (resolve_go) begin
+      fetch_index_q <= entry_index;
+      fetch_slot_q  <= entry_slot;
     end
   end
 
@@ -207,99 +287,106 @@ module ion_pq_out
       .wr_en  (seg_rule_valid),
       .wr_addr(RuleAddrWidth'({seg_rule.slot, seg_rule.seg})),
       .wr_data(seg_rule.rule),
-      .rd_en  (take_result),
-      .rd_addr(RuleAddrWidth'({result.slot, result.seg})),
+      .rd_en  (fetch_valid_q),
+      .rd_addr(RuleAddrWidth'({fetch_slot_q, fetched.seg})),
       .rd_data(rule_bits)
   );
   assign rule = pq_id_rule_t'(rule_bits);
 
-  // Take results while collecting
-  // Room for two more identifier reads is kept, so the lookup stage never has to wait.
-  assign take_result = result_valid && result_ready;
-  assign result_ready = (front_state_q == FrontCollect) &&
-      (req_count + ReqCountWidth'(2) <= ReqCountWidth'(ReqDepth));
-  assign done_ready = (front_state_q == FrontCollect) && !lookup_valid_q && !write_valid_q;
-
+  // Hold the entry while its rule is read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid_q <= 1'b0;
     end else begin
-      lookup_valid_q <= take_result;
+      lookup_valid_q <= fetch_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_result) begin
-      lookup_q.rank  <= result.rank;
-      lookup_q.score <= result.score;
-      lookup_q.pos   <= result.pos;
+    if (fetch_valid_q) begin
+      lookup_index_q <= fetch_index_q;
+      lookup_slot_q  <= fetch_slot_q;
+      lookup_score_q <= fetched.score;
+      lookup_pos_q   <= fetched.pos;
     end
   end
 
-  // Resolve an identifier from its rule
-  assign id_addr    = rule.id_addr + AddrWidth'({lookup_q.pos, 2'b00});
-  assign score_word = {rule.id_array, rule.id_base + 32'(lookup_q.pos), lookup_q.score};
-  assign req_push   = lookup_valid_q && rule.id_array;
-
-  // Register the score word ahead of the banks
-  // The identifier sum follows the rule read, and the four banks' write data
-  // pins are a heavy load, so the word is written a cycle after its lookup
-  // and its entry counts as resolved from then on.
+  // Form the identifier or its read address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_valid_q <= 1'b0;
+      place_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= lookup_valid_q;
+      place_valid_q <= lookup_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lookup_valid_q) begin
-      write_rank_q <= lookup_q.rank;
-      write_word_q <= score_word;
+      place_index_q <= lookup_index_q;
+      place_slot_q  <= lookup_slot_q;
+      place_score_q <= lookup_score_q;
+      place_id_q    <= rule.id_base + 32'(lookup_pos_q);
+      place_array_q <= rule.id_array;
+      place_addr_q  <= rule.id_addr + AddrWidth'({lookup_pos_q, 2'b00});
     end
   end
 
-  // Result banks, one per entry of a beat
-  for (genvar entry = 0; entry < EntriesPerBeat; entry++) begin : gen_bank
-    logic score_write;
-    logic id_write;
+  // Window entries
+  // An entry from an identifier base is resolved as it is placed, one from an identifier
+  // array when its read returns. The two writes of a cycle never meet in one entry, because
+  // a read is issued only after its entry is placed.
+  always_ff @(posedge clk) begin
+    if (place_valid_q) begin
+      window_score_q[place_index_q] <= place_score_q;
+      if (!place_array_q) window_id_q[place_index_q] <= place_id_q;
+    end
+    if (answer_valid_q) window_id_q[answer_index_q] <= answer_word_q;
+  end
 
-    assign score_write = write_valid_q &&
-        (write_rank_q[$clog2(EntriesPerBeat)-1:0] == entry);
-    assign id_write = id_r_valid && (id_done.rank[$clog2(EntriesPerBeat)-1:0] == entry);
+  always_comb begin
+    ready_set = '0;
+    if (place_valid_q && !place_array_q) ready_set[place_index_q] = 1'b1;
+    if (answer_valid_q) ready_set[answer_index_q] = 1'b1;
+  end
 
-    ion_ram_1r1w #(
-        .Depth(Rows),
-        .Width(ScoreWordWidth)
-    ) u_scores (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (score_write),
-        .wr_addr(row_t'(write_rank_q >> $clog2(EntriesPerBeat))),
-        .wr_data(write_word_q),
-        .rd_en  (bank_read),
-        .rd_addr(row_t'(bank_beat_q[entry])),
-        .rd_data(score_rd[entry])
-    );
+  always_comb begin
+    ready_clear = '0;
+    if (row_take) ready_clear[{take_row_q[RowWidth-1:0], ColumnWidth'(0)}+:EntriesPerBeat] = '1;
+  end
 
-    ion_ram_1r1w #(
-        .Depth(Rows),
-        .Width(32)
-    ) u_ids (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (id_write),
-        .wr_addr(row_t'(id_done.rank >> $clog2(EntriesPerBeat))),
-        .wr_data(id_word),
-        .rd_en  (bank_read),
-        .rd_addr(row_t'(bank_beat_q[entry])),
-        .rd_data(id_rd[entry])
-    );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q    <= '0;
+      take_row_q <= '0;
+    end else begin
+      ready_q <= (ready_q & ~ready_clear) | ready_set;
+      if (row_take) take_row_q <= take_row_q + row_pointer_t'(1);
+    end
+  end
+
+  // Present the oldest row to the write-out
+  always_comb begin
+    for (int entry = 0; entry < EntriesPerBeat; entry++) begin
+      row_ready[entry]  = ready_q[{take_row_q[RowWidth-1:0], ColumnWidth'(entry)}];
+      row_scores[entry] = window_score_q[{take_row_q[RowWidth-1:0], ColumnWidth'(entry)}];
+      row_ids[entry]    = window_id_q[{take_row_q[RowWidth-1:0], ColumnWidth'(entry)}];
+    end
+  end
+
+  // Failed identifier reads of each job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_failed_q <= '0;
+    end else begin
+      if (slot_open_valid) id_failed_q[slot_open.slot] <= 1'b0;
+      if (answer_valid_q && answer_failed_q) id_failed_q[answer_slot_q] <= 1'b1;
+    end
   end
 
   // Identifier reads wait for an ID with room
-  // The lookup stage keeps room for its reads, so the queue's ready is not needed
+  // The resolver keeps room for every read it has started, so the queue's ready is not needed
+  assign req_push = place_valid_q && place_array_q;
+
   /* verilator lint_off PINCONNECTEMPTY */
   ion_fifo #(
       .data_t(id_req_t),
@@ -309,7 +396,7 @@ module ion_pq_out
       .rst_n    (rst_n),
       .in_valid (req_push),
       .in_ready (),
-      .in_data  ({lookup_q.rank, id_addr}),
+      .in_data  ('{addr: place_addr_q, index: place_index_q, slot: place_slot_q}),
       .out_valid(req_valid),
       .out_ready(req_pop),
       .out_data (req_head),
@@ -317,9 +404,10 @@ module ion_pq_out
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign id_index  = next_id_q - IdReadFirst;
-  assign req_pop   = req_valid && !id_ar_valid_q && ((track_room & next_select) != '0);
-  assign track_new = '{rank: req_head.rank, word: req_head.addr[4:2]};
+  assign id_index = next_id_q - IdReadFirst;
+  assign req_pop   = req_valid && (!id_ar_valid_q || id_ar_ready) &&
+      ((track_room & next_select) != '0);
+  assign track_new = '{index: req_head.index, word: req_head.addr[4:2], slot: req_head.slot};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,9 +418,9 @@ module ion_pq_out
       if (id_ar_valid && id_ar_ready) id_ar_valid_q <= 1'b0;
       if (req_pop) begin
         id_ar_valid_q <= 1'b1;
-        id_ar_q.id    <= next_id_q;
-        id_ar_q.addr  <= {req_head.addr[AddrWidth-1:5], 5'b0};
-        id_ar_q.len   <= '0;
+        id_ar_q.id <= next_id_q;
+        id_ar_q.addr <= {req_head.addr[AddrWidth-1:5], 5'b0};
+        id_ar_q.len <= '0;
         next_id_q     <= (next_id_q == IdReadFirst + IdWidth'(IdReadIds - 1)) ? IdReadFirst :
             next_id_q + IdWidth'(1);
       end
@@ -342,13 +430,13 @@ module ion_pq_out
   assign id_ar_valid = id_ar_valid_q;
   assign id_ar       = id_ar_q;
 
-  // Reads of one ID return in order, so each ID keeps its own queue of ranks
+  // Reads of one ID return in order, so each ID keeps its own queue of window entries
   for (genvar id = 0; id < IdReadIds; id++) begin : gen_track
     logic [TrackCountWidth-1:0] track_count;
 
     assign next_select[id] = (id_index == IdWidth'(id));
     assign track_push[id]  = req_pop && next_select[id];
-    assign track_pop[id]  = id_r_valid && (id_r.id == IdReadFirst + IdWidth'(id));
+    assign track_pop[id]   = id_r_valid && (id_r.id == IdReadFirst + IdWidth'(id));
 
     ion_fifo #(
         .data_t(id_track_t),
@@ -385,263 +473,114 @@ module ion_pq_out
     if (id_r.resp != RespOkay) id_word = IdReadFailed;
   end
 
-  // Mark resolved entries
-  always_comb begin
-    resolved_set = '0;
-    if (write_valid_q && !write_word_q[ScoreWordWidth-1]) resolved_set[write_rank_q] = 1'b1;
-    if (id_r_valid) resolved_set[id_done.rank] = 1'b1;
-  end
-
+  // Register the identifier before it lands in the window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resolved_q  <= '0;
-      id_failed_q <= 1'b0;
-    end else if (back_push) begin
-      resolved_q  <= '0;
-      id_failed_q <= 1'b0;
+      answer_valid_q <= 1'b0;
     end else begin
-      resolved_q <= resolved_q | resolved_set;
-      if (id_r_valid && id_r.resp != RespOkay) id_failed_q <= 1'b1;
+      answer_valid_q <= id_r_valid;
     end
   end
 
-  // Copy the beat for each bank's read address
-  // The identifier banks are flops, and their read multiplexers with the
-  // result logic are too many loads for the beat register until layout
-  // buffers it, so each bank reads a copy of its own, which synthesis keeps
-  // apart. The copies step as beat_q does below.
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_beat_q <= '0;
-    end else if (front_state_q == FrontCollect && done_valid && done_ready) begin
-      bank_beat_q <= '0;
-    end else if (front_state_q == FrontData && front_w_valid_q && wr_w_ready) begin
-      bank_beat_q <= {EntriesPerBeat{beat_q + beats_t'(1)}};
+  always_ff @(posedge clk) begin
+    if (id_r_valid) begin
+      answer_index_q  <= id_done.index;
+      answer_slot_q   <= id_done.slot;
+      answer_word_q   <= id_word;
+      answer_failed_q <= (id_r.resp != RespOkay);
     end
   end
 
-  // Size the next result burst
-  // A burst takes at most 16 beats and ends at a 4 KB page.
-  assign beat_addr  = slot_job_q[front_slot_q].result_addr + AddrWidth'({beat_q, 5'b0});
-  assign page_beats = 8'(PageBytes / BeatBytes) - 8'(beat_addr[11:5]);
-  assign beats_left = total_beats_q - beat_q;
-  always_comb begin
-    burst = burst_t'(MaxBurstBeats);
-    if (beats_left < beats_t'(burst)) burst = burst_t'(beats_left);
-    if (page_beats < 8'(burst)) burst = burst_t'(page_beats);
-  end
-
-  // A beat goes out once every entry of it is resolved
-  always_comb begin
-    for (int entry = 0; entry < EntriesPerBeat; entry++) begin
-      beat_mask[entry] = (KWidth + 2)'({beat_q, 2'b00}) + (KWidth + 2)'(entry) <
-          (KWidth + 2)'(front_count_q);
-    end
-  end
-  assign beat_ready = ((resolved_q[{beat_q[RowWidth-1:0], 2'b00}+:EntriesPerBeat] | ~beat_mask) ==
-      '1);
-
-  // Front state
-  assign front_aw  = (front_state_q == FrontAddress) && (back_state_q != BackData) &&
-      !(back_state_q == BackAddress);
-  assign front_w   = front_w_valid_q;
-  assign bank_read = (front_state_q == FrontRead) && beat_ready && !front_w_valid_q;
-  always_comb begin
-    back_new                    = '{slot: front_slot_q, bursts: bursts_q, count: front_count_q,
-        status: front_status_q};
-    back_new.status.id_read_err = id_failed_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      front_state_q   <= FrontCollect;
-      front_slot_q    <= '0;
-      front_count_q   <= '0;
-      front_status_q  <= '0;
-      total_beats_q   <= '0;
-      beat_q          <= '0;
-      burst_left_q    <= '0;
-      bursts_q        <= '0;
-      front_w_valid_q <= 1'b0;
-      front_w_q       <= '0;
-      back_push       <= 1'b0;
-    end else begin
-      back_push <= 1'b0;
-      unique case (front_state_q)
-        FrontCollect: begin
-          if (done_valid && done_ready) begin
-            front_slot_q   <= done.slot;
-            front_count_q  <= done.count;
-            front_status_q <= done.status;
-            total_beats_q  <= beats_t'((done.count + KWidth'(EntriesPerBeat - 1)) >>
-                $clog2(EntriesPerBeat));
-            beat_q         <= '0;
-            bursts_q       <= '0;
-            if (done.count == '0) begin
-              back_push <= 1'b1;
-            end else begin
-              front_state_q <= FrontAddress;
-            end
-          end
-        end
-        FrontAddress: begin
-          if (wr_aw_valid && wr_aw_ready && front_aw) begin
-            burst_left_q  <= burst;
-            bursts_q      <= bursts_q + bursts_t'(1);
-            front_state_q <= FrontRead;
-          end
-        end
-        FrontRead: begin
-          if (bank_read) front_state_q <= FrontData;
-        end
-        FrontData: begin
-          if (!front_w_valid_q) begin
-            front_w_valid_q <= 1'b1;
-            front_w_q.last  <= (burst_left_q == burst_t'(1));
-            front_w_q.data  <= '0;
-            front_w_q.strb  <= '0;
-            for (int entry = 0; entry < EntriesPerBeat; entry++) begin
-              front_w_q.data[64*entry+:32] <= score_rd[entry][31:0];
-              front_w_q.data[64*entry+32+:32] <= score_rd[entry][64] ? id_rd[entry] :
-                  score_rd[entry][63:32];
-              front_w_q.strb[8*entry+:8] <= {8{beat_mask[entry]}};
-            end
-          end else if (wr_w_ready) begin
-            front_w_valid_q <= 1'b0;
-            beat_q          <= beat_q + beats_t'(1);
-            burst_left_q    <= burst_left_q - burst_t'(1);
-            if (burst_left_q != burst_t'(1)) begin
-              front_state_q <= FrontRead;
-            end else if (beat_q + beats_t'(1) != total_beats_q) begin
-              front_state_q <= FrontAddress;
-            end else begin
-              front_state_q <= FrontCollect;
-              back_push     <= 1'b1;
-            end
-          end
-        end
-        default: front_state_q <= FrontCollect;
-      endcase
-    end
-  end
-
-  // Jobs waiting for their responses, in ring order
-  // At most four jobs hold slots, so the queue never fills
-  /* verilator lint_off PINCONNECTEMPTY */
-  ion_fifo #(
-      .data_t(back_job_t),
-      .Depth (BackDepth)
-  ) u_back (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (back_push),
-      .in_ready (),
-      .in_data  (back_new),
-      .out_valid(back_valid),
-      .out_ready(back_pop),
-      .out_data (back_head),
-      .count    (back_count)
+  // Result bursts and completion records
+  ion_pq_out_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_open_valid(slot_open_valid),
+      .slot_open      (slot_open),
+      .slot_free_valid(slot_free_valid),
+      .slot_free      (slot_free),
+      .done_valid     (done_valid),
+      .done_ready     (done_ready),
+      .done           (done),
+      .row_ready      (row_ready),
+      .row_scores     (row_scores),
+      .row_ids        (row_ids),
+      .row_mask       (row_mask),
+      .row_take       (row_take),
+      .id_failed      (id_failed_q),
+      .wr_aw_valid    (wr_aw_valid),
+      .wr_aw_ready    (wr_aw_ready),
+      .wr_aw          (wr_aw),
+      .wr_w_valid     (wr_w_valid),
+      .wr_w_ready     (wr_w_ready),
+      .wr_w           (wr_w),
+      .wr_b_valid     (wr_b_valid),
+      .wr_b           (wr_b),
+      .cpl_valid      (cpl_valid),
+      .cpl            (cpl)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Count result write responses per slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < NumSlots; slot++) b_count_q[slot] <= '0;
-      b_err_q     <= '0;
-      cpl_b_err_q <= 1'b0;
-    end else begin
-      if (slot_open_valid) begin
-        b_count_q[slot_open.slot] <= '0;
-        b_err_q[slot_open.slot]   <= 1'b0;
-      end
-      if (wr_b_valid && !wr_b.cpl) begin
-        b_count_q[wr_b.slot] <= b_count_q[wr_b.slot] + bursts_t'(1);
-        if (wr_b.err) b_err_q[wr_b.slot] <= 1'b1;
-      end
-      if (wr_b_valid && wr_b.cpl) cpl_b_err_q <= wr_b.err;
-    end
-  end
-
-  // Back state: wait for the results' responses, then write the completion record
-  always_comb begin
-    back_status               = back_head.status;
-    back_status.out_write_err = b_err_q[back_head.slot];
-  end
-  assign back_aw = (back_state_q == BackAddress) && !front_w_valid_q &&
-      (front_state_q != FrontRead) && (front_state_q != FrontData);
-  assign back_w = (back_state_q == BackData);
-  assign back_pop = (back_state_q == BackResponse) && wr_b_valid && wr_b.cpl;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      back_state_q <= BackIdle;
-    end else begin
-      unique case (back_state_q)
-        BackIdle: if (back_valid) back_state_q <= BackWait;
-        BackWait: begin
-          if (b_count_q[back_head.slot] == back_head.bursts) back_state_q <= BackAddress;
-        end
-        BackAddress: if (back_aw && wr_aw_ready) back_state_q <= BackData;
-        BackData: if (wr_w_ready) back_state_q <= BackResponse;
-        BackResponse: if (wr_b_valid && wr_b.cpl) back_state_q <= BackIdle;
-        default: back_state_q <= BackIdle;
-      endcase
-    end
-  end
-
-  // Write channels
-  always_comb begin
-    wr_aw       = '0;
-    wr_aw_valid = 1'b0;
-    if (back_aw) begin
-      wr_aw_valid = 1'b1;
-      wr_aw.addr  = slot_job_q[back_head.slot].cpl_addr;
-      wr_aw.len   = '0;
-      wr_aw.slot  = back_head.slot;
-      wr_aw.cpl   = 1'b1;
-    end else if (front_aw) begin
-      wr_aw_valid = 1'b1;
-      wr_aw.addr  = beat_addr;
-      wr_aw.len   = 8'(burst - burst_t'(1));
-      wr_aw.slot  = front_slot_q;
-      wr_aw.cpl   = 1'b0;
-    end
-
-    wr_w       = front_w_q;
-    wr_w_valid = front_w;
-    if (back_w) begin
-      wr_w_valid       = 1'b1;
-      wr_w             = '0;
-      wr_w.data[31:0]  = slot_job_q[back_head.slot].cookie;
-      wr_w.data[63:32] = 32'(back_status);
-      wr_w.data[95:64] = 32'(back_head.count);
-      wr_w.data[127:96] = slot_job_q[back_head.slot].seq;
-      wr_w.strb        = '1;
-      wr_w.last        = 1'b1;
-    end
-  end
-
-  // Completion
-  assign cpl_valid          = back_pop;
-  assign cpl.seq            = slot_job_q[back_head.slot].seq;
-  always_comb begin
-    cpl.status               = back_status;
-    cpl.status.cpl_write_err = wr_b.err;
-  end
-  assign slot_free_valid    = back_pop;
-  assign slot_free          = back_head.slot;
 
   logic unused_bits;
-  assign unused_bits = ^{track_valid, back_count, cpl_b_err_q, id_r.last};
+  assign unused_bits = ^{track_valid, start_count, start_room, id_r.last, row_mask};
 
   // Assertions
+  if ((WindowRows & (WindowRows - 1)) != 0 || WindowRows < 2) begin : gen_window_check
+    $error("ion_pq_out: the window must hold a power of two of rows, at least two");
+  end
+
+  if ((Entries & (Entries - 1)) != 0) begin : gen_entries_check
+    $error("ion_pq_out: the result buffer must hold a power of two of entries");
+  end
+
 `ifndef SYNTHESIS
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
   endclocking
+
+  // Follow each window entry and the rank of each result, for checks only
+  logic [WindowEntries-1:0] placed_q;
+  logic [             31:0] place_count_q;
+  logic [             31:0] take_count_q;
+  logic [             31:0] entry_order_q [WindowEntries];
+  logic [       KWidth-1:0] next_rank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q      <= '0;
+      place_count_q <= '0;
+      take_count_q  <= '0;
+      next_rank_q   <= '0;
+    end else begin
+      if (place_valid_q) begin
+        placed_q[place_index_q]      <= 1'b1;
+        entry_order_q[place_index_q] <= place_count_q;
+        place_count_q                <= place_count_q + 32'd1;
+      end
+      if (row_take) begin
+        for (int entry = 0; entry < EntriesPerBeat; entry++) begin
+          placed_q[{take_row_q[RowWidth-1:0], ColumnWidth'(entry)}] <= 1'b0;
+        end
+        take_count_q <= take_count_q + 32'($countones(row_mask));
+      end
+      if (take_result) next_rank_q <= next_rank_q + KWidth'(1);
+      if (done_valid && done_ready) next_rank_q <= '0;
+    end
+  end
+
+  ion_pq_out_rank_order :
+  assert property (take_result |-> KWidth'(result.rank) == next_rank_q)
+  else $error("ion_pq_out: result of rank %0d where %0d is due", result.rank, next_rank_q);
+
+  ion_pq_out_done_count :
+  assert property (done_valid && done_ready |-> done.count == next_rank_q)
+  else $error("ion_pq_out: done with count %0d after %0d results", done.count, next_rank_q);
+
+  ion_pq_out_start_room :
+  assert property (start_push |-> start_room)
+  else $error("ion_pq_out: more jobs in the result buffer than slots");
 
   ion_pq_out_request_room :
   assert property (req_push |-> req_count < ReqCountWidth'(ReqDepth))
@@ -651,36 +590,54 @@ module ion_pq_out
   assert property (id_r_valid |-> (track_valid & track_pop) != '0)
   else $error("ion_pq_out: identifier beat with no read in flight");
 
-  // An identifier returns only after the score word of its entry is written
-  ion_pq_out_id_after_word :
-  assert property (id_r_valid |-> !(lookup_valid_q && lookup_q.rank == id_done.rank)
-                   && !(write_valid_q && write_rank_q == id_done.rank))
-  else $error("ion_pq_out: identifier of rank %0d returned before its score word", id_done.rank);
+  // An entry is placed once, into a free entry of an open row
+  ion_pq_out_placed_once :
+  assert property (place_valid_q |-> !placed_q[place_index_q] && !ready_q[place_index_q])
+  else $error("ion_pq_out: window entry %0d placed twice", place_index_q);
 
-  ion_pq_out_bank_beat :
-  assert property (bank_beat_q == {EntriesPerBeat{beat_q}})
-  else $error("ion_pq_out: a bank's beat copy differs from beat %0d", beat_q);
+  // An identifier lands once, on a placed entry that waits for it
+  ion_pq_out_resolved_once :
+  assert property (answer_valid_q |-> placed_q[answer_index_q] && !ready_q[answer_index_q])
+  else
+    $error(
+        "ion_pq_out: identifier for window entry %0d that does not wait for one", answer_index_q
+    );
 
-  ion_pq_out_single_writer :
-  assert property (!(front_aw && back_aw) && !(front_w && back_w))
-  else $error("ion_pq_out: two writers on one channel");
+  ion_pq_out_one_landing :
+  assert property (place_valid_q && answer_valid_q |-> place_index_q != answer_index_q)
+  else $error("ion_pq_out: entry %0d placed and resolved in one cycle", place_index_q);
 
-  ion_pq_out_aw_in_page :
-  assert property (wr_aw_valid |->
-      13'(wr_aw.addr[11:0]) + 13'(BeatBytes) * 13'(wr_aw.len + 1) <= 13'(PageBytes))
-  else $error("ion_pq_out: write burst crosses a 4 KB page");
+  // A row leaves once, with every entry of its beat resolved and no other entry placed
+  ion_pq_out_row_whole :
+  assert property (row_take |-> (row_ready & row_mask) == row_mask && row_mask[0] &&
+                   (placed_q[{take_row_q[RowWidth-1:0], ColumnWidth'(0)}+:EntriesPerBeat] ==
+                    row_mask))
+  else
+    $error(
+        "ion_pq_out: row %0d taken with entries %b resolved, %b in the beat",
+        take_row_q[RowWidth-1:0],
+        row_ready,
+        row_mask
+    );
 
-  ion_pq_out_rank_order :
-  assert property (take_result && lookup_valid_q |-> result.rank == lookup_q.rank + rank_t'(1))
-  else $error("ion_pq_out: results out of rank order");
+  // Entries leave in the order in which they were placed, which is rank order
+  for (genvar entry = 0; entry < EntriesPerBeat; entry++) begin : gen_order_check
+    ion_pq_out_take_order :
+    assert property (row_take && row_mask[entry] |->
+        entry_order_q[{take_row_q[RowWidth-1:0], ColumnWidth'(entry)}] == take_count_q + entry)
+    else
+      $error(
+          "ion_pq_out: entry %0d of row %0d written out of order", entry, take_row_q[RowWidth-1:0]
+      );
+  end
 
-  ion_pq_out_responses_bounded :
-  assert property (back_state_q == BackWait |-> b_count_q[back_head.slot] <= back_head.bursts)
-  else $error("ion_pq_out: more write responses than bursts");
+  ion_pq_out_rows_bounded :
+  assert property (rows_used <= row_pointer_t'(WindowRows))
+  else $error("ion_pq_out: %0d window rows in use", rows_used);
 
-  ion_pq_out_w_stable :
-  assert property (wr_w_valid && !wr_w_ready |=> wr_w_valid && $stable(wr_w))
-  else $error("ion_pq_out: write data changed while stalled");
+  ion_pq_out_id_ar_stable :
+  assert property (id_ar_valid && !id_ar_ready |=> id_ar_valid && $stable(id_ar))
+  else $error("ion_pq_out: identifier read changed while stalled");
 `endif
 
 endmodule
