@@ -65,6 +65,8 @@ module ion_pq_ctrl_regs
   // Ring and global registers
   logic      [AddrWidth-1:RingBaseLow]  ring_base_q;
   logic      [      SizeLogWidth-1:0]   size_log_q;
+  logic                                 size_set_q;
+  word_t                                size_read;
   logic      [ AddrWidth-1:CplBaseLow]  cpl_base_q;
   logic      [                    31:0] prod_q;
   logic                                 enable_q;
@@ -143,7 +145,10 @@ module ion_pq_ctrl_regs
   assign busy = (cons_i != cpl_idx_q);
   assign wr_ring = wr_fire && (wr_addr == RegRingBaseLo || wr_addr == RegRingBaseHi ||
       wr_addr == RegRingSize || wr_addr == RegCplBaseLo || wr_addr == RegCplBaseHi);
-  assign size_value = merge_bytes(32'(1) << size_log_q, w_data_q, wr_bit_mask);
+  // The ring has no size until one is written, so RING_SIZE reads zero until then, while fetch
+  // takes it as a ring of one descriptor
+  assign size_read = size_set_q ? 32'(1) << size_log_q : '0;
+  assign size_value = merge_bytes(size_read, w_data_q, wr_bit_mask);
   assign size_ok = (size_value != '0) && ((size_value & (size_value - 32'd1)) == '0) &&
       (size_value <= (32'd1 << MaxSizeLog));
   assign ring_ok = !enable_q && !busy && ((wr_addr != RegRingSize) || size_ok);
@@ -217,6 +222,7 @@ module ion_pq_ctrl_regs
     if (!rst_n) begin
       ring_base_q  <= '0;
       size_log_q   <= '0;
+      size_set_q   <= 1'b0;
       cpl_base_q   <= '0;
       prod_q       <= '0;
       enable_q     <= 1'b0;
@@ -297,7 +303,10 @@ module ion_pq_ctrl_regs
                 ring_base_q[AddrWidth-1:32] <=
                     16'(merge_bytes(32'(ring_base_q[AddrWidth-1:32]), w_data_q, wr_bit_mask));
               end
-              RegRingSize: size_log_q <= SizeLogWidth'($clog2(size_value));
+              RegRingSize: begin
+                size_log_q <= SizeLogWidth'($clog2(size_value));
+                size_set_q <= 1'b1;
+              end
               RegCplBaseLo: begin
                 cpl_base_q[31:CplBaseLow] <= 27'(merge_bytes(
                     {cpl_base_q[31:CplBaseLow], 5'b0}, w_data_q, wr_bit_mask) >> CplBaseLow);
@@ -352,7 +361,7 @@ module ion_pq_ctrl_regs
       RegError:      rd_data = 32'(error_q);
       RegRingBaseLo: rd_data = {ring_base_q[31:RingBaseLow], 6'b0};
       RegRingBaseHi: rd_data = 32'(ring_base_q[AddrWidth-1:32]);
-      RegRingSize:   rd_data = 32'(1) << size_log_q;
+      RegRingSize:   rd_data = size_read;
       RegCplBaseLo:  rd_data = {cpl_base_q[31:CplBaseLow], 5'b0};
       RegCplBaseHi:  rd_data = 32'(cpl_base_q[AddrWidth-1:32]);
       RegProd:       rd_data = prod_q;
