@@ -18,7 +18,8 @@ LUT_MACRO = "fakeram7_256x32"
 MACRO_STORES = [
     ("Data buffer", "512 x 256 b", r"u_reader\.u_release\.u_buffer", LARGE_TILE, 16),
     ("LUT", "32 x 256 x 32 b", r"u_scan\.gen_bank\.u_ram", LUT_MACRO, 32),
-    ("Result buffer", "256 x 64 b", r"u_out\.gen_bank\.u_(scores|ids)", LARGE_TILE, None),
+    # Each entry holds the score, the segment and the position
+    ("Result buffer", "256 x 62 b", r"u_out\.u_results", LARGE_TILE, 2),
     ("Identifier rules", "4 x 64 rules", r"u_out\.u_rules", LARGE_TILE, None),
     # The reader's release queue is not in the storage table; its 256
     # entries of one tag each take one tile
@@ -32,6 +33,7 @@ LIST_CELLS = 256
 QUEUES = 4
 QUEUE_ENTRIES = 32
 QUEUE_LIMIT_BITS = 4096
+WINDOW_ENTRIES = 32
 FLOP_STORES = [
     # Each cell holds the order key, the score's sign and a valid bit
     ("Sorted list", "256 cells", r"u_topk\.u_list\.gen_cell\.u_cell\.entry_\w+",
@@ -39,6 +41,9 @@ FLOP_STORES = [
     # Each entry holds the order key, the score's sign and the job slot
     ("Candidate queues", "4 x 32 entries", r"u_topk\.gen_queue\.u_queue\.storage",
      QUEUES * QUEUE_ENTRIES * (ORDER_BITS + 1 + 2)),
+    # The output unit's window of identifier reads is not in the storage
+    # table; each of its entries holds a score and an identifier
+    ("Identifier window", "32 entries", r"u_out\.window_(score|id)_q", WINDOW_ENTRIES * 64),
 ]
 LIST_PASS = r"u_topk\.u_list\.gen_cell\.u_cell\.pass_\w+"
 
