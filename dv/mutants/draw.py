@@ -63,6 +63,7 @@ PQ_UNIT_FILES = [
     ("rtl/ion_pq_topk_list.sv", "pq_topk", "test-pq-topk", True),
     ("rtl/ion_pq_topk_cell.sv", "pq_topk", "test-pq-topk", False),
     ("rtl/ion_pq_out.sv", "pq_out", "pq-random", True),
+    ("rtl/ion_pq_out_write.sv", "pq_out", "pq-random", True),
 ]
 PQ_PACKAGES = ["rtl/ion_pq_pkg.sv", "rtl/ion_pq_reader_pkg.sv"]
 PQ_FILE_LIST = "rtl/ion_pq.f"
