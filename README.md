@@ -158,7 +158,7 @@ diagram, and [sw/ion_pq_regs.h](sw/ion_pq_regs.h) its register header.
 | LUT builder | `ion_pq_lut_build.sv`, `ion_pq_lut_lane.sv`, `ion_pq_lut_tree.sv` | `test-pq-lut`, `test-pq-lut-random-start`, `test-pq-lut-macros` |
 | scanner | `ion_pq_scan.sv`, `ion_pq_scan_tree.sv` | the LUT builder's tests, which run both units together; `test-pq-lut-macros` maps the LUT banks to RAM macros |
 | top-k | `ion_pq_topk.sv`, `ion_pq_topk_filter.sv`, `ion_pq_topk_list.sv`, `ion_pq_topk_cell.sv` | `test-pq-topk`, `test-pq-topk-random-start` |
-| output | `ion_pq_out.sv` | none |
+| output | `ion_pq_out.sv`, `ion_pq_out_write.sv` | none |
 
 The top is `ion_pq_top.sv` and the types are in `ion_pq_pkg.sv`. `make lint`
 checks `ion_pq_top` with both front ends as a third build, `make elab` checks
@@ -203,8 +203,8 @@ Each figure below was measured by the make target named with it, on an
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 26.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -101.8 ps over 20 endpoints, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
 | Cells, flops, register-file tiles and area of build S after synthesis | 551,924 cells, 108,122 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,341 µm² | | `make synth` |
 | Synthesis of build Q at full size, same corner and constraints | met with 62.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -32.3 ps over 8 endpoints, none of them in the arithmetic, whose thinnest margin is 62.4 ps (see the known issues); 704,623 cells, 141,572 flops, the same 66 tiles as build S, 114,072 µm², storage as planned | met | `make synth BUILD_CFG=q` |
-| Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 78.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -25.2 ps over 34 endpoints (see the known issues); the top-k list cell's compare and select 58.6 ps, the scanner's lookup into its tree 56.5 ps | met | `make synth BUILD_CFG=pq` |
-| Cells, flops, macros and area of the PQ retrieval engine after synthesis | 430,541 cells, 91,472 flops, 32 macros of 256 × 32 (LUT) and 29 tiles of 128 × 64 (16 data buffer, 8 result scores, 4 identifier rules, 1 release queue), 79,885 µm², of which the stores take 28,651 µm²; the result buffer's identifier banks are 8,320 flops (see the known issues) | storage as planned | `make synth BUILD_CFG=pq` |
+| Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 83.0 ps to spare by the layout estimate, whose worst path runs from an identifier rule read into the output unit's identifier sum; with ideal clocks and no repair, worst slack -29.8 ps over 5 endpoints (see the known issues); the top-k list cell's compare and select 28.3 ps, the output unit's worst 88.3 ps | met | `make synth BUILD_CFG=pq` |
+| Cells, flops, macros and area of the PQ retrieval engine after synthesis | 410,944 cells, 84,847 flops, 32 macros of 256 × 32 (LUT) and 23 tiles of 128 × 64 (16 data buffer, 2 result buffer, 4 identifier rules, 1 release queue), 75,170 µm², of which the stores take 25,160 µm²; the output unit's window of 32 identifier reads is 2,048 flops | storage as planned | `make synth BUILD_CFG=pq` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
@@ -267,10 +267,11 @@ changes no real layout.
 
 ## Known issues
 
-- The PQ retrieval engine's `RING_SIZE` reads 1 after reset, where its
-  specification gives zero, so `pq-smoke`, `pq-smoke-plain` and `pq-reset`
-  fail at their reset value checks and pass every other check. They are
-  listed in `TESTS_KNOWN`, so `make test` reports them without failing.
+- `pq-smoke`, `pq-smoke-plain` and `pq-reset` are still listed in
+  `TESTS_KNOWN`, so `make test` would not fail if they did. They failed only
+  at their reset value check while the PQ retrieval engine's `RING_SIZE` read
+  1 after reset, and they pass now that it reads zero until a size is
+  written.
 - `make synth` of build S meets the clock by the synthesis tool's layout
   estimate with 26.0 ps to spare, but with ideal clocks and no repair 20
   endpoints are below zero, worst -101.8 ps, none of them in the arithmetic:
@@ -379,27 +380,19 @@ changes no real layout.
   the multiplier's rounding decision into its remainder at 769.0 ps (from
   6.4 ps), because its last stage now reads an all-ones flag that the stage
   before registers.
-- `make synth BUILD_CFG=pq` fails its storage check: the result buffer's
-  four identifier banks hold 64 entries of 32 bits each, which is under the
-  RAM wrapper's 4,096-bit limit for flops, so they are built of 8,320 flops
-  where the plan has 1R1W tiles. The scores of the same buffer are in eight
-  tiles whose second column holds only the identifier-array flag, so the
-  identifiers could share those tiles if a write could reach one column
-  alone. The clock is met by the layout estimate with 78.0 ps to spare, but
-  with ideal clocks and no repair 34 endpoints are below zero: an adder of the
-  LUT builder's tree into the next adder's alignment (-25.2 ps), the reader's
-  next segment register behind its look-ahead pop (-19.5 ps), a lane's -2qc
-  product into its adder's alignment (-15.4 ps) and the control unit's
-  in-flight count behind the producer index (-10.3 ps). Two of these run
-  through the shared binary32 adder. The paths of the earlier runs were fixed
-  in the RTL: the top-k cell copies its select per 16 register bits behind
-  the one compare, the filter compares each key with the threshold as the key
-  is registered (so the threshold lags the list by three cycles), the output
-  unit registers its score word ahead of the result banks and reads each bank
-  at its own copy of the beat, the reader gives the data buffer's tiles their
-  own read address register, and the LUT builder gives the -2qc multipliers
-  their own centroid register. The top-k cell's path moved between -23.8 and
-  +58.6 ps over the runs, as synthesis spends freed time on area.
+- `make synth BUILD_CFG=pq` meets the clock by the layout estimate with
+  83.0 ps to spare, but with ideal clocks and no repair 5 endpoints are below
+  zero: the reader's free beat count behind its issue pointer (-29.8 ps), a
+  top-k candidate queue's fill behind the end token queue (-26.6 ps, and
+  -22.1 and -21.0 ps on two more bits) and the reader's next segment
+  register behind its look-ahead pop (-7.9 ps). The paths of the earlier runs
+  were fixed in the RTL: the top-k cell copies its select per 16 register
+  bits behind the one compare, the filter compares each key with the
+  threshold as the key is registered (so the threshold lags the list by three
+  cycles), the reader gives the data buffer's tiles their own read address
+  register, and the LUT builder gives the -2qc multipliers their own
+  centroid register. The top-k cell's path moved between -23.8 and +58.6 ps
+  over the runs, as synthesis spends freed time on area.
 - The dequantizer takes its output ready from the accumulator in the same
   cycle, into its credit count and input queue, so the accumulator's input
   decision and the dequantizer's issue form one combinational path. It is not
@@ -416,6 +409,12 @@ changes no real layout.
   must not reuse the generation of a version whose retire event is unpopped.
   The specification and the user guide tell software how to keep them, and the
   traffic test keeps them as a host would.
+- The 8 rows of the PQ mutant table in the control and output units were run
+  once against `pq-random` with `dv/mutants/run.py --only`, outside
+  `make mutants`: 7 were killed and p029 survived. p029 drops the reset of
+  the control unit's abort limit, which is read only while the abort flag
+  that is reset beside it is set, so the mutant looks equivalent, but it has
+  no proof and no waiver.
 - The PQ retrieval engine's top-level tests are not written yet (see its
   section above). Its control and output units run in no test, and the 8
   rows of its mutant table in those units are not run.
