@@ -247,7 +247,7 @@ module ion_pq_out_write
     end
   end
 
-  // Write channel registers
+  // Build the completion record
   always_comb begin
     record              = '0;
     record.data[31:0]   = slot_job_q[back_head.slot].cookie;
@@ -258,6 +258,7 @@ module ion_pq_out_write
     record.last         = 1'b1;
   end
 
+  // Write channel registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q     <= 1'b0;
