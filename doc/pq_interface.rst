@@ -65,9 +65,10 @@ Reset
 While ``rst_n`` is low every valid and ready output of both ports is low and
 ``irq_o`` is low. Reset abandons every transaction in flight, so the memory
 behind the manager port must be reset with the engine. After reset the ring is
-disabled with its base, completion base and indices at zero and its size at
-one, every other register reads zero, and a register access in the first cycle
-after reset completes normally.
+disabled with its base, size, completion base and indices at zero, every
+other register reads zero, and a register access in the first cycle after
+reset completes normally. The ring's size reads zero until a size is written
+and is taken as one descriptor until then.
 
 Memory formats
 --------------
@@ -318,8 +319,7 @@ every other access. Byte strobes select the bytes that a write changes.
    * - 0x028
      - ``RING_SIZE``
      - RW
-     - ring size in descriptors, a power of two from 1 to 65,536 (1 after
-       reset)
+     - ring size in descriptors, a power of two from 1 to 65,536
    * - 0x02C, 0x030
      - ``CPL_BASE_LO``, ``CPL_BASE_HI``
      - RW
