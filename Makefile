@@ -300,10 +300,7 @@ pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
 	@$(call GATE_SIM_RUN,$(CFG_RESET),$(PNR_BLOCK),tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
 # Run every mutant of the gather engine's three tables against its unit's own
-# test, then the PQ retrieval engine's table with its own waivers. The rows of
-# the PQ units in MUTANTS_PQ_LATER are left out, and listed, until the
-# top-level tests that they name are in the tree and pass.
-MUTANTS_PQ_LATER ?= pq_ctrl pq_out
+# test, then the PQ retrieval engine's table with its own waivers
 
 mutants: venv
 	@failed=0; \
@@ -313,7 +310,7 @@ mutants: venv
 		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV) || failed=1; \
 	echo "mutants: PQ retrieval engine"; \
 	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants_pq.tsv \
-		--waivers dv/mutants/waivers_pq.tsv --leave-out $(MUTANTS_PQ_LATER) \
+		--waivers dv/mutants/waivers_pq.tsv \
 		--jobs $(TEST_JOBS) --build $(BUILD)/mutants-pq --venv $(VENV) || failed=1; \
 	exit $$failed
 

@@ -113,9 +113,6 @@ def main():
     parser.add_argument("--venv", default="build/venv", help="Python environment of the tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", nargs="*", help="run these mutant ids alone")
-    parser.add_argument("--leave-out", nargs="*", default=[], metavar="UNIT",
-                        help="leave out the rows of these units, whose tests are not yet in "
-                        "the tree, and list them")
     args = parser.parse_args()
     root = os.getcwd()
     build = os.path.abspath(args.build)
@@ -137,12 +134,6 @@ def main():
         return 1
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    left_out = [row for row in rows if row["unit"] in args.leave_out]
-    if left_out:
-        rows = [row for row in rows if row["unit"] not in args.leave_out]
-        print(f"mutants: {len(left_out)} rows of {' '.join(args.leave_out)} left out and not run, "
-              f"because their tests are not in the tree yet: "
-              f"{' '.join(row['id'] for row in left_out)}")
     if not rows:
         print("mutants: FAILED: no mutants to run")
         return 1

@@ -54,7 +54,8 @@ package ion_pq_env_pkg;
 
   // Registers that read zero after reset
   localparam logic [11:0] ResetZeroRegs[17] = '{
-      RegRingBaseLo, RegRingBaseHi, RegRingSize, RegCplBaseLo, RegCplBaseHi, RegProd, RegCons, RegCplIdx,
+      RegRingBaseLo, RegRingBaseHi, RegRingSize, RegCplBaseLo, RegCplBaseHi, RegProd, RegCons,
+      RegCplIdx,
       RegJobs, RegItemsLo, RegItemsHi, RegInsertedLo, RegInsertedHi, RegBusyLo, RegBusyHi,
       RegIrqEnable, RegError};
 
