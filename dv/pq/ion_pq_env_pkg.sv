@@ -55,9 +55,8 @@ package ion_pq_env_pkg;
   // Registers that read zero after reset
   localparam logic [11:0] ResetZeroRegs[17] = '{
       RegRingBaseLo, RegRingBaseHi, RegRingSize, RegCplBaseLo, RegCplBaseHi, RegProd, RegCons,
-      RegCplIdx,
-      RegJobs, RegItemsLo, RegItemsHi, RegInsertedLo, RegInsertedHi, RegBusyLo, RegBusyHi,
-      RegIrqEnable, RegError};
+      RegCplIdx, RegJobs, RegItemsLo, RegItemsHi, RegInsertedLo, RegInsertedHi, RegBusyLo,
+      RegBusyHi, RegIrqEnable, RegError};
 
   // Shapes
   localparam int unsigned Dims[3] = '{64, 128, 256};
