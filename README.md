@@ -160,22 +160,25 @@ diagram, and [sw/ion_pq_regs.h](sw/ion_pq_regs.h) its register header.
 | top-k | `ion_pq_topk.sv`, `ion_pq_topk_filter.sv`, `ion_pq_topk_list.sv`, `ion_pq_topk_cell.sv` | `test-pq-topk`, `test-pq-topk-random-start` |
 | output | `ion_pq_out.sv`, `ion_pq_out_write.sv` | none |
 
-The top is `ion_pq_top.sv` and the types are in `ion_pq_pkg.sv`. `make lint`
-checks `ion_pq_top` with both front ends as a third build, `make elab` checks
-it with the synthesis front end, and `make test` runs the eight unit tests
-above. The mutant table `dv/mutants/mutants_pq.tsv` holds 30 rows over the
-seven units, 15 of them in control logic, with its own waivers in
-`dv/mutants/waivers_pq.tsv`. `make mutants` runs the 22 rows of the reader, the
-LUT builder, the scanner and the top-k unit. The 8 rows of the control and
-output units name `pq-random`, a top-level test, so `make mutants` leaves them
-out and lists them until that test is in the tree and passes
-(`MUTANTS_PQ_LATER` in the Makefile). The draw put no row in the memory port.
+The top is `ion_pq_top.sv` and the types are in `ion_pq_pkg.sv`. Its
+top-level testbench is in `dv/pq/`: a reference model whose binary32 steps are
+C over DPI (`dv/pq/model/`), a scoreboard that follows every job from its
+descriptor fetch to its completion record, the gather engine's AXI memory
+model extended for the block's IDs and write strobes, and a NumPy replay
+(`dv/pq/pq_replay.py`) that recomputes every job of every test from its dump.
+[doc/pq_testplan.rst](doc/pq_testplan.rst) lists the tests and what each
+checks, and [doc/pq_design_review.rst](doc/pq_design_review.rst) the review
+findings and their tests.
 
-The block's top-level testbench, reference model and NumPy replay are still
-being written. Until they land, the control and output units run in no test,
-no whole job is checked end to end against the model, and the rate target is
-not measured. `make coverage`, `make formal`, `make synth` and `make pnr` do
-not take the PQ block yet.
+`make lint` checks `ion_pq_top` with both front ends as a third build, `make
+elab` checks it with the synthesis front end, and `make test` runs the unit
+tests above, the top-level tests (`pq-*`, each from a random start state) and
+their replays (`py-pq-replay-*`). The mutant table `dv/mutants/mutants_pq.tsv`
+holds 30 rows over the units, 15 of them in control logic, and `make mutants`
+runs it with its own waivers (`dv/mutants/waivers_pq.tsv`): the rows of the
+control and output units are caught by `pq-random`, the others by the unit
+tests. The draw put no row in the memory port. `make synth BUILD_CFG=pq`
+synthesizes the block. `make coverage` and `make pnr` do not take it yet.
 
 ## Measured results
 
@@ -404,12 +407,11 @@ changes no real layout.
   must not reuse the generation of a version whose retire event is unpopped.
   The specification and the user guide tell software how to keep them, and the
   traffic test keeps them as a host would.
-- The 8 rows of the PQ mutant table in the control and output units were run
-  once against `pq-random` with `dv/mutants/run.py --only`, outside
-  `make mutants`: 7 were killed and p029 survived. p029 drops the reset of
-  the control unit's abort limit, which is read only while the abort flag
-  that is reset beside it is set, so the mutant looks equivalent, but it has
-  no proof and no waiver.
-- The PQ retrieval engine's top-level tests are not written yet (see its
-  section above). Its control and output units run in no test, and the 8
-  rows of its mutant table in those units are not run.
+- The PQ retrieval engine's top-level bench runs the block with the gather
+  engine's AXI structs, whose IDs and register addresses are wider, so the
+  block's own default structs are not exercised by a test. Its memory model
+  returns real data on a failed beat, and the interrupt is checked after each
+  completion rather than in every cycle.
+- The PQ mutant table's p029 (the control unit's abort limit left unreset at
+  a rebase) survives `pq-random` and is waived as equivalent, with its reason
+  in `dv/mutants/waivers_pq.tsv`. No formal or eqy proof backs the waiver.
