@@ -11,7 +11,7 @@ TESTS :=
 TESTS_LATE :=
 
 include tools/tools.mk
--include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/formal/formal.mk model/model.mk
+-include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/pq/test.mk dv/formal/formal.mk model/model.mk
 include dv/cov/coverage.mk
 
 .PHONY: all ci lint test elab formal synth mutants coverage pnr venv clean $(TESTS)
@@ -30,21 +30,27 @@ $(VENV)/.installed:
 		--disable-pip-version-check --no-input $(PYTHON_PACKAGES)
 	touch $@
 
-# Both builds are checked, and either one failing fails the target. Build Q
-# is elaborated through ion_top_q, which sets the top's configuration, because
-# the tools take no structure value for a parameter on their command lines.
+# Both builds of the gather engine and the PQ retrieval engine are checked,
+# and any one failing fails the target. Build Q is elaborated through
+# ion_top_q, which sets the top's configuration, because the tools take no
+# structure value for a parameter on their command lines.
 lint:
 	@failed=0; \
 	echo "lint: build S, top ion_top"; \
 	$(call LINT_RUN,rtl/ion_s.f,ion_top,rtl/lint.vlt) || failed=1; \
 	echo "lint: build Q, top ion_top_q"; \
 	$(call LINT_RUN,rtl/ion_q.f,ion_top_q,rtl/lint.vlt) || failed=1; \
+	echo "lint: PQ retrieval engine, top ion_pq_top"; \
+	$(call LINT_RUN,rtl/ion_pq.f,ion_pq_top,rtl/lint.vlt) || failed=1; \
 	exit $$failed
 
 # Run every test in parallel, continuing past failures; TESTS_LATE run after
-# TESTS because they read what those wrote
+# TESTS because they read what those wrote. A test in TESTS_KNOWN is a listed
+# known issue: it runs and its failure is reported, but it does not fail the
+# target.
 TEST_JOBS ?= $(shell nproc)
 TEST_LOGS := $(BUILD)/logs
+TESTS_KNOWN ?=
 
 test: venv
 	@if [ -z "$(strip $(TESTS))" ]; then echo "test: no tests are listed"; exit 1; fi
@@ -52,16 +58,23 @@ test: venv
 	@echo "test: $(words $(TESTS)) tests, then $(words $(TESTS_LATE)) replays, $(TEST_JOBS) at a time"
 	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(foreach name,$(TESTS),$(TEST_LOGS)/$(name).status)
 	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(foreach name,$(TESTS_LATE),$(TEST_LOGS)/$(name).status)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for name in $(TESTS) $(TESTS_LATE); do \
+		case " $(strip $(TESTS_KNOWN)) " in *" $$name "*) listed=1 ;; *) listed=0 ;; esac; \
 		if [ "`cat $(TEST_LOGS)/$$name.status 2>/dev/null`" = 0 ]; then \
 			passed=$$((passed + 1)); \
+			if [ $$listed = 1 ]; then echo "test: $$name passed and is still listed in TESTS_KNOWN"; fi; \
+		elif [ $$listed = 1 ]; then \
+			known=$$((known + 1)); \
+			echo "test: $$name failed, a listed known issue, last lines of $(TEST_LOGS)/$$name.log:"; \
+			tail -n 5 $(TEST_LOGS)/$$name.log 2>/dev/null | sed 's/^/    /'; \
 		else \
 			failed=$$((failed + 1)); \
 			echo "test: $$name failed, last lines of $(TEST_LOGS)/$$name.log:"; \
 			tail -n 15 $(TEST_LOGS)/$$name.log 2>/dev/null | sed 's/^/    /'; \
 		fi; \
 	done; \
+	echo "test: $$known listed known issues failed"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
@@ -77,12 +90,16 @@ elab:
 	$(call ELAB_RUN,rtl/ion_s.f,ion_top,$(BUILD)/elab) || failed=1; \
 	echo "elab: build Q, top ion_top_q"; \
 	$(call ELAB_RUN,rtl/ion_q.f,ion_top_q,$(BUILD)/elab-q) || failed=1; \
+	echo "elab: PQ retrieval engine, top ion_pq_top"; \
+	$(call ELAB_RUN,rtl/ion_pq.f,ion_pq_top,$(BUILD)/elab-pq) || failed=1; \
 	exit $$failed
 
 # Build for synthesis and layout
 # BUILD_CFG picks the build that synth and pnr take: s reads bf16 tables, q
-# also row-wise 8-bit tables. Each has its file list, its top, the units of
-# its top level and the units that are also laid out alone. The units take
+# also row-wise 8-bit tables, and pq is the PQ retrieval engine, which is
+# synthesized but not yet laid out. Each has its file list, its top, its
+# constraints and storage report, the units of its top level and the units
+# that are also laid out alone. The units take
 # build S's configuration by default, so a unit of build Q synthesized or
 # proved alone is given the parameters of CFG_PARAMS. Build Q lays out alone
 # the dequantizer and the units that its configuration changes. ion_merge and
@@ -109,6 +126,15 @@ CFG_RESET_s   := dv/gate/reset.f
 CFG_RESET_q   := dv/gate/reset_q.f
 CFG_SMOKE_s   := smoke 1
 CFG_SMOKE_q   := q8_mixed 131
+CFG_FILES_pq  := rtl/ion_pq.f
+CFG_TOP_pq    := ion_pq_top
+CFG_OUT_pq    := -pq
+CFG_SDC_s     := syn/ion_top.sdc
+CFG_SDC_q     := syn/ion_top.sdc
+CFG_SDC_pq    := syn/ion_pq.sdc
+CFG_REPORT_s  := syn/synth_report.py
+CFG_REPORT_q  := syn/synth_report.py
+CFG_REPORT_pq := syn/synth_report_pq.py
 CFG_FILES     := $(CFG_FILES_$(BUILD_CFG))
 CFG_TOP       := $(CFG_TOP_$(BUILD_CFG))
 CFG_UNITS     := $(CFG_UNITS_$(BUILD_CFG))
@@ -119,15 +145,17 @@ CFG_PARAMS    := $(CFG_PARAMS_$(BUILD_CFG))
 CFG_GATE      := $(CFG_GATE_$(BUILD_CFG))
 CFG_RESET     := $(CFG_RESET_$(BUILD_CFG))
 CFG_SMOKE     := $(CFG_SMOKE_$(BUILD_CFG))
+CFG_SDC       := $(CFG_SDC_$(BUILD_CFG))
+CFG_REPORT    := $(CFG_REPORT_$(BUILD_CFG))
 ifeq ($(CFG_TOP),)
-$(error BUILD_CFG must be s or q, not '$(BUILD_CFG)')
+$(error BUILD_CFG must be s, q or pq, not '$(BUILD_CFG)')
 endif
 
 # Synthesize the build at full size and report it against the storage plan
 synth:
 	@echo "synth: build $(BUILD_CFG), top $(CFG_TOP)"
-	@$(call SYNTH_RUN,$(CFG_FILES),$(CFG_TOP),syn/ion_top.sdc,$(BUILD)/synth$(CFG_OUT))
-	$(PYTHON3) syn/synth_report.py $(BUILD)/synth$(CFG_OUT)/summary.txt
+	@$(call SYNTH_RUN,$(CFG_FILES),$(CFG_TOP),$(CFG_SDC),$(BUILD)/synth$(CFG_OUT))
+	$(PYTHON3) $(CFG_REPORT) $(BUILD)/synth$(CFG_OUT)/summary.txt
 
 # Layout, outside CI
 # Each design of PNR_DESIGNS (the whole block, then the units laid out alone)
@@ -161,6 +189,9 @@ PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC)
 PNR_BLOCK   := $(PNR_OUT)/$(CFG_TOP)/block/$(CFG_TOP).v
 
 pnr:
+	@if [ -z "$(CFG_GATE)" ]; then \
+		echo "pnr: FAILED: build $(BUILD_CFG) has no layout set up"; exit 1; \
+	fi
 	@rm -rf $(PNR_OUT)/status && mkdir -p $(PNR_OUT)/status
 	@echo "pnr: build $(BUILD_CFG), $(words $(PNR_STEPS)) steps, $(PNR_JOBS) at a time: $(PNR_STEPS)"
 	@start=`date +%s`; \
@@ -268,11 +299,20 @@ pnr-gate-smoke: $(PNR_OUT)/$(CFG_TOP)/block/done
 pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done
 	@$(call GATE_SIM_RUN,$(CFG_RESET),$(PNR_BLOCK),tb_ion_gate_reset,1,$(PNR_OUT)/gate-reset,)
 
-# Run every mutant of the three tables against its unit's own test
+# Run every mutant of the gather engine's three tables against its unit's own
+# test, then the PQ retrieval engine's table with its own waivers
+
 mutants: venv
+	@failed=0; \
+	echo "mutants: gather engine"; \
 	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants.tsv dv/mutants/mutants_focus.tsv \
 		dv/mutants/mutants_q.tsv \
-		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV)
+		--jobs $(TEST_JOBS) --build $(BUILD)/mutants --venv $(VENV) || failed=1; \
+	echo "mutants: PQ retrieval engine"; \
+	$(PYTHON3) dv/mutants/run.py --table dv/mutants/mutants_pq.tsv \
+		--waivers dv/mutants/waivers_pq.tsv \
+		--jobs $(TEST_JOBS) --build $(BUILD)/mutants-pq --venv $(VENV) || failed=1; \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)

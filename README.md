@@ -80,12 +80,12 @@ It runs, in this order:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on build S and on build Q |
-| `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump |
-| `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds |
+| `make lint` | Verilator `-Wall` and slang on build S, on build Q and on the PQ retrieval engine |
+| `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump; the PQ retrieval engine's unit tests are among them |
+| `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds and on the PQ retrieval engine |
 | `make formal` | SymbiYosys proofs of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port at reduced sizes |
-| `make coverage` | every test of `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
-| `make mutants` | the three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic |
+| `make coverage` | every test of the gather engine in `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
+| `make mutants` | the gather engine's three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic, then the PQ retrieval engine's table without the rows that wait for its top-level tests |
 
 Tests run on the build that they name. Every unit test without a `-q`
 suffix runs on build S, and `test-ctrl-q`, `test-vermgr-q`, `test-stream-q`,
@@ -109,7 +109,7 @@ outside CI:
 | Target | What it does |
 | --- | --- |
 | `make model` | runs the Murphi models with rumur |
-| `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build |
+| `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build, and `BUILD_CFG=pq` the PQ retrieval engine (`ion_pq_top`), which `make pnr` does not take yet |
 | `make pnr` | for the build that `BUILD_CFG` picks, synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S |
 
 The random traffic test runs longer with
@@ -122,7 +122,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL, with `ion_s.f` listing build S and `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration |
+| `rtl/` | the RTL, with `ion_s.f` listing build S, `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration, and `ion_pq.f` listing the PQ retrieval engine |
 | `rtl/lib/` | shared leaves: binary32 adder, bf16 and binary32 by bf16 multipliers, the package of their operand functions, FIFO, RAM wrapper |
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | the class-based top-level testbench and its cover points |
@@ -134,8 +134,51 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 | `dv/mutants/` | the mutant tables and their runner |
 | `model/` | Murphi models |
 | `syn/` | constraints, layout settings and report checks |
-| `sw/` | the register header |
+| `sw/` | the register headers of both blocks |
 | `tools/` | everything that names the team's EDA tools |
+
+## PQ retrieval engine
+
+The PQ retrieval engine is the gather engine's first companion block, and it
+can be used on its own. For one query vector it finds the k best items of a
+product-quantized catalog in memory and writes back their scores and
+identifiers, best first. Its arithmetic is fixed bit for bit, so the results do
+not depend on the order in which memory returns data. It has its own top
+(`ion_pq_top`), file list (`rtl/ion_pq.f`), AXI4-Lite register port, AXI4
+manager port and interrupt, and it shares only the leaves of `rtl/lib/` with
+the gather engine. [doc/pq_interface.rst](doc/pq_interface.rst) is its
+specification, [doc/pq_guide.rst](doc/pq_guide.rst) its user guide with a block
+diagram, and [sw/ion_pq_regs.h](sw/ion_pq_regs.h) its register header.
+
+| Unit | Files in `rtl/` | Unit tests |
+| --- | --- | --- |
+| control and ring | `ion_pq_ctrl.sv`, `ion_pq_ctrl_regs.sv` | none |
+| reader | `ion_pq_reader.sv`, `ion_pq_reader_seg.sv`, `ion_pq_reader_issue.sv`, `ion_pq_reader_release.sv`, `ion_pq_reader_pkg.sv` | `test-pq-reader`, `test-pq-reader-seed2`, `test-pq-reader-random-start` |
+| memory port | `ion_pq_memport.sv` | the reader's tests, whose bench also drives the write channels |
+| LUT builder | `ion_pq_lut_build.sv`, `ion_pq_lut_lane.sv`, `ion_pq_lut_tree.sv` | `test-pq-lut`, `test-pq-lut-random-start`, `test-pq-lut-macros` |
+| scanner | `ion_pq_scan.sv`, `ion_pq_scan_tree.sv` | the LUT builder's tests, which run both units together; `test-pq-lut-macros` maps the LUT banks to RAM macros |
+| top-k | `ion_pq_topk.sv`, `ion_pq_topk_filter.sv`, `ion_pq_topk_list.sv`, `ion_pq_topk_cell.sv` | `test-pq-topk`, `test-pq-topk-random-start` |
+| output | `ion_pq_out.sv`, `ion_pq_out_write.sv` | none |
+
+The top is `ion_pq_top.sv` and the types are in `ion_pq_pkg.sv`. Its
+top-level testbench is in `dv/pq/`: a reference model whose binary32 steps are
+C over DPI (`dv/pq/model/`), a scoreboard that follows every job from its
+descriptor fetch to its completion record, the gather engine's AXI memory
+model extended for the block's IDs and write strobes, and a NumPy replay
+(`dv/pq/pq_replay.py`) that recomputes every job of every test from its dump.
+[doc/pq_testplan.rst](doc/pq_testplan.rst) lists the tests and what each
+checks, and [doc/pq_design_review.rst](doc/pq_design_review.rst) the review
+findings and their tests.
+
+`make lint` checks `ion_pq_top` with both front ends as a third build, `make
+elab` checks it with the synthesis front end, and `make test` runs the unit
+tests above, the top-level tests (`pq-*`, each from a random start state) and
+their replays (`py-pq-replay-*`). The mutant table `dv/mutants/mutants_pq.tsv`
+holds 30 rows over the units, 15 of them in control logic, and `make mutants`
+runs it with its own waivers (`dv/mutants/waivers_pq.tsv`): the rows of the
+control and output units are caught by `pq-random`, the others by the unit
+tests. The draw put no row in the memory port. `make synth BUILD_CFG=pq`
+synthesizes the block. `make coverage` and `make pnr` do not take it yet.
 
 ## Measured results
 
@@ -144,7 +187,7 @@ Each figure below was measured by the make target named with it, on an
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests of both builds, directed and random, assertions on, with the replay and bound check of every dump | 155 passed, 0 failed | all pass | `make test` |
+| Unit and top-level tests of both builds of the gather engine, directed and random, assertions on, with the replay and bound check of every dump | 155 passed, 0 failed | all pass | `make test` |
 | Row data share of read-channel cycles, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles, 72 jobs | 96.87% (134,631 row-data cycles of 138,980) | at least 85% | `make test` (`top-util`) |
 | The same stimulus and memory seed with a commit every 2,000 cycles | 96.51% (134,631 of 139,499), 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util`) |
 | Row data share of rings 0 to 6, 63 jobs, while ring 7 runs a steady stream of small jobs and is left alone, then paused, drained, rebased and resized over and over, same stimulus and memory seed | 94.29% and 94.84% over beats 13,832 to 124,488 of 138,320, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util`) |
@@ -157,10 +200,14 @@ Each figure below was measured by the make target named with it, on an
 | Line and branch coverage of `rtl/` in build S, on the data of the build S runs | 100.0% of lines, 99.4% of branches | 90%, 90% | `make coverage` |
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
-| Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
+| Mutants of the gather engine killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
+| PQ retrieval engine unit tests: reader with the memory port, LUT builder with the scanner, top-k, directed and random, assertions on | 8 passed, 0 failed | all pass | `make test` (`test-pq-*`) |
+| Mutants of the PQ retrieval engine killed by its unit tests | 22 of 22 run rows killed, 10 by the reader's test, 5 by the LUT builder's and 7 by the top-k unit's; the 8 rows of the control and output units are not run yet | all but at most two | `make mutants` (the PQ table's run) |
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 26.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -101.8 ps over 20 endpoints, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
 | Cells, flops, register-file tiles and area of build S after synthesis | 551,924 cells, 108,122 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,341 µm² | | `make synth` |
 | Synthesis of build Q at full size, same corner and constraints | met with 62.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -32.3 ps over 8 endpoints, none of them in the arithmetic, whose thinnest margin is 62.4 ps (see the known issues); 704,623 cells, 141,572 flops, the same 66 tiles as build S, 114,072 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 83.0 ps to spare by the layout estimate, whose worst path runs from an identifier rule read into the output unit's identifier sum; with ideal clocks and no repair, worst slack -29.8 ps over 5 endpoints (see the known issues); the top-k list cell's compare and select 28.3 ps, the output unit's worst 88.3 ps | met | `make synth BUILD_CFG=pq` |
+| Cells, flops, macros and area of the PQ retrieval engine after synthesis | 410,944 cells, 84,847 flops, 32 macros of 256 × 32 (LUT) and 23 tiles of 128 × 64 (16 data buffer, 2 result buffer, 4 identifier rules, 1 release queue), 75,170 µm², of which the stores take 25,160 µm²; the output unit's window of 32 identifier reads is 2,048 flops | storage as planned | `make synth BUILD_CFG=pq` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
@@ -343,6 +390,19 @@ changes no real layout.
   the multiplier's rounding decision into its remainder at 769.0 ps (from
   6.4 ps), because its last stage now reads an all-ones flag that the stage
   before registers.
+- `make synth BUILD_CFG=pq` meets the clock by the layout estimate with
+  83.0 ps to spare, but with ideal clocks and no repair 5 endpoints are below
+  zero: the reader's free beat count behind its issue pointer (-29.8 ps), a
+  top-k candidate queue's fill behind the end token queue (-26.6 ps, and
+  -22.1 and -21.0 ps on two more bits) and the reader's next segment
+  register behind its look-ahead pop (-7.9 ps). The paths of the earlier runs
+  were fixed in the RTL: the top-k cell copies its select per 16 register
+  bits behind the one compare, the filter compares each key with the
+  threshold as the key is registered (so the threshold lags the list by three
+  cycles), the reader gives the data buffer's tiles their own read address
+  register, and the LUT builder gives the -2qc multipliers their own
+  centroid register. The top-k cell's path moved between -23.8 and +58.6 ps
+  over the runs, as synthesis spends freed time on area.
 - When a bfloat16 row is followed by a Q8 row whose dimension is a multiple
   of 32, the dequantizer can lose one group cycle at the boundary, because a
   bfloat16 row leaves its input queue no lead to hide the scale beat in
@@ -352,3 +412,11 @@ changes no real layout.
   must not reuse the generation of a version whose retire event is unpopped.
   The specification and the user guide tell software how to keep them, and the
   traffic test keeps them as a host would.
+- The PQ retrieval engine's top-level bench runs the block with the gather
+  engine's AXI structs, whose IDs and register addresses are wider, so the
+  block's own default structs are not exercised by a test. Its memory model
+  returns real data on a failed beat, and the interrupt is checked after each
+  completion rather than in every cycle.
+- The PQ mutant table's p029 (the control unit's abort limit left unreset at
+  a rebase) survives `pq-random` and is waived as equivalent, with its reason
+  in `dv/mutants/waivers_pq.tsv`. No formal or eqy proof backs the waiver.
