@@ -186,13 +186,13 @@ hold at the register-file tiles with 40 ps more uncertainty than the SDC,
 because global-route estimates read hold at the tiles' pins up to 34 ps
 better than the routed layout. The routed layout is timed with the SDC's
 figures alone. The target is no negative setup or hold slack at either
-corner. The rows of `ion_merge`, and of `ion_accum` and `ion_rob` in build Q,
-come from their own step targets with that tile margin, and the other rows
-were laid out before it.
+corner. The rows of the whole block and `ion_merge` in build S, and of
+`ion_accum` and `ion_rob` in build Q, come from their own step targets with
+that tile margin, and the other rows were laid out before it.
 
 | Design | Build | Cells | Macros | Cell area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed netlist equal to | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| whole block | S | 598,253 | 67 | 95,572 µm² | 47.2% | 113.7 ps | 28.1 ps | 616.2 ps | 1.6 ps | the laid-out netlist (35 s) | `make pnr` (`pnr-ion_top`) |
+| whole block | S | 598,449 | 67 | 95,601 µm² | 47.2% | 112.4 ps | 24.1 ps | 616.1 ps | 7.1 ps | the laid-out netlist (23 s) | `make pnr-ion_top` |
 | whole block | Q | 767,234 | 67 | 118,213 µm² | 47.2% | 74.5 ps | 35.8 ps | 608.2 ps | 2.4 ps | the laid-out netlist (67 s) | `make pnr BUILD_CFG=q` (`pnr-ion_top_q`) |
 | `ion_merge` | S | 273,683 | 12 | 36,079 µm² | 49.3% | 43.9 ps | 33.5 ps | 274.8 ps | 6.9 ps | the RTL (78 s) | `make pnr-ion_merge` |
 | `ion_accum` | S | 177,879 | 32 | 30,751 µm² | 47.9% | 45.0 ps | 21.9 ps | 584.1 ps | 11.0 ps | the RTL (118 s) | `make pnr` (`pnr-ion_accum`) |
@@ -245,10 +245,10 @@ changes no real layout.
   margin was added. Before it, `ion_merge` laid out alone was 2.0 ps short of
   hold at BC, on the path from a final adder's sum register through one
   inverter into a result buffer tile's write data, whose placeholder macro
-  asks 50 ps of hold. With it, that unit and `ion_accum` and `ion_rob` of
-  build Q pass, but the whole blocks and the other units have not been laid
-  out with it. Until `make pnr` passes for both builds, no release adding
-  build Q is stated.
+  asks 50 ps of hold. With it, the whole block and `ion_merge` of build S
+  and `ion_accum` and `ion_rob` of build Q pass, but the other layouts have
+  not been made with it, and `make pnr` itself has not been run again. Until
+  `make pnr` passes for both builds, no release adding build Q is stated.
 - The tile hold margin is 40 ps because routing read hold at the tiles of
   `ion_merge` up to 34 ps worse than the global-route estimate, over three
   layouts of that unit. A layout whose routing moves a tile path further fails
