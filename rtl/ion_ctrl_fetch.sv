@@ -81,6 +81,8 @@ module ion_ctrl_fetch
   logic       [ AddrWidth-1:CplLow] cpl_base_q;
   cpl_upper_t                       cpl_upper_q;
   room_t                            ring_room_q;
+  count_t                           ring_cap_q;
+  count_t                           turn_cap_q;
   count_t                           count_q;
   logic       [      AddrWidth-1:0] ar_addr_q;
   logic       [ AddrWidth-1:CplLow] ar_cpl_q;
@@ -102,7 +104,6 @@ module ion_ctrl_fetch
   (* keep *)
   count_t                           ring_limit           [Rings];
   count_t                           setup_ring_limit;
-  count_t                           setup_count;
   logic                             ar_fire;
 
   // Response assembly
@@ -212,10 +213,11 @@ module ion_ctrl_fetch
     );
   end
 
-  // Take the least of the limits
+  // Select the ring's limit and the limit of the queue and the turn
+  // Their least is taken in the address cycle, from registers, so that the
+  // ring's limit passes no further compare after its select.
   assign setup_register_limit = least(free_entries, clip(RoomWidth'(turn_left_q)));
   assign setup_ring_limit = ring_limit[ring_q];
-  assign setup_count = least(setup_ring_limit, setup_register_limit);
 
   assign ar_fire = desc_ar_valid_o && desc_ar_ready_i;
 
@@ -241,6 +243,8 @@ module ion_ctrl_fetch
       cpl_base_q  <= '0;
       cpl_upper_q <= '0;
       ring_room_q <= '0;
+      ring_cap_q  <= '0;
+      turn_cap_q  <= '0;
       count_q     <= '0;
       ar_addr_q   <= '0;
       ar_cpl_q    <= '0;
@@ -265,13 +269,15 @@ module ion_ctrl_fetch
             cpl_base_q  <= ring_cpl_base_i[ring_q][AddrWidth-1:CplLow];
             cpl_upper_q <= ring_cpl_base_i[ring_q][AddrWidth-1:CplSplit] + cpl_upper_t'(1);
             ring_room_q <= setup_ring_room;
-            count_q     <= setup_count;
+            ring_cap_q  <= setup_ring_limit;
+            turn_cap_q  <= setup_register_limit;
           end
         end
         StAddr: begin
           state_q   <= StIssue;
           ar_addr_q <= {base_q + (AddrWidth - DescLow)'(index_q), DescLow'(0)};
           ar_cpl_q  <= cpl_sum;
+          count_q   <= least(ring_cap_q, turn_cap_q);
         end
         StIssue: begin
           if (desc_ar_ready_i) begin

@@ -235,7 +235,10 @@ module ion_ctrl_fetch_fv
       assert (reads_q == 3'(u_dut.u_info.fill));
       assert (u_dut.u_queue.fill <= 3'd4 && u_dut.reserved_q <= 3'd4);
       assert (32'(u_dut.reserved_q) == 32'(u_dut.u_queue.fill) + 32'(outstanding));
-      if (u_dut.state_q == 2'd2 || u_dut.state_q == 2'd3) begin
+      if (u_dut.state_q == 2'd2) begin
+        assert (u_dut.turn_cap_q <= u_dut.free_entries);
+      end
+      if (u_dut.state_q == 2'd3) begin
         assert (u_dut.count_q <= u_dut.free_entries);
       end
       assert (beat_q == {u_dut.desc_num_q[2:0], u_dut.beat_high_q});
@@ -267,6 +270,12 @@ module ion_ctrl_fetch_fv
       end
       if (u_dut.state_q == 2'd2 || u_dut.state_q == 2'd3) begin
         assert (u_dut.seq_q == u_dut.cons_q[u_dut.ring_q]);
+      end
+      if (u_dut.state_q == 2'd2) begin
+        assert (u_dut.ring_cap_q != '0 && u_dut.ring_cap_q <= 3'd4);
+        assert (u_dut.turn_cap_q != '0 && u_dut.turn_cap_q <= 3'd4);
+      end
+      if (u_dut.state_q == 2'd3) begin
         assert (u_dut.count_q != '0 && u_dut.count_q <= 3'd4);
       end
     end
