@@ -36,10 +36,12 @@ module ion_ctrl_fetch
   localparam int unsigned PageLow = 12;
   localparam int unsigned PageDescWidth = PageLow - DescLow;
   localparam int unsigned RoomWidth = SeqWidth + 1;
+  localparam int unsigned DepthBits = $clog2(QueueDepth);
   localparam logic [1:0] ModeInvalid = 2'd3;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [AddrWidth-1:CplSplit] cpl_upper_t;
+  typedef logic [SeqWidth-1:DepthBits] seq_upper_t;
   typedef logic [RoomWidth-1:0] room_t;
 
   typedef struct packed {
@@ -73,6 +75,7 @@ module ion_ctrl_fetch
   logic       [      RingWidth-1:0] last_ring_q;
   logic       [                3:0] turn_left_q;
   logic       [       SeqWidth-1:0] cons_q               [Rings];
+  seq_upper_t                       cons_next_q          [Rings];
   count_t                           pending_q            [Rings];
   count_t                           reserved_q;
   logic       [       SeqWidth-1:0] index_q;
@@ -191,26 +194,46 @@ module ion_ctrl_fetch
   assign setup_ring_room = {1'b0, ~setup_index & setup_mask} + RoomWidth'(1);
 
   // Limit every ring's read before the ring select
-  // The posted count, the ring room and the page room each pass a carry chain, so they are
-  // formed for all rings at once and only their least passes the select of the ring in its turn.
-  // The limits are kept nets, or synthesis shares one set of carry chains behind the select.
+  // The posted count, the ring room and the page room are formed for all rings at once, and only
+  // their least passes the select of the ring in its turn. Each is clipped to the queue depth
+  // without a carry through its full width: the posted count is below the depth only where the
+  // producer index's upper part equals the consumer index's, or its registered successor after
+  // a borrow from the low part, and the rooms are compared by their upper bits. The limits are
+  // kept nets, or synthesis shares one set of logic behind the select.
   for (genvar ring = 0; ring < Rings; ring++) begin : gen_ring_limit
-    logic  [     SeqWidth-1:0] mask;
-    logic  [     SeqWidth-1:0] index;
-    logic  [     SeqWidth-1:0] posted;
-    room_t                     ring_room;
-    logic  [PageDescWidth-1:0] page_slot;
-    logic  [  PageDescWidth:0] page_room;
+    logic   [     SeqWidth-1:0] mask;
+    logic   [     SeqWidth-1:0] index;
+    logic   [     SeqWidth-1:0] free;
+    logic   [    DepthBits-1:0] posted_low;
+    logic                       posted_borrow;
+    logic                       posted_small;
+    count_t                     posted_clip;
+    count_t                     ring_clip;
+    logic   [PageDescWidth-1:0] page_slot;
+    count_t                     page_clip;
 
     assign mask = SeqWidth'((RoomWidth'(1) << ring_size_i[ring]) - RoomWidth'(1));
     assign index = cons_q[ring] & mask;
-    assign posted = ring_prod_i[ring] - cons_q[ring];
-    assign ring_room = {1'b0, ~index & mask} + RoomWidth'(1);
+
+    // Posted descriptors, up to the depth
+    assign posted_low = ring_prod_i[ring][DepthBits-1:0] - cons_q[ring][DepthBits-1:0];
+    assign posted_borrow = (ring_prod_i[ring][DepthBits-1:0] < cons_q[ring][DepthBits-1:0]);
+    assign posted_small = posted_borrow ?
+        (ring_prod_i[ring][SeqWidth-1:DepthBits] == cons_next_q[ring]) :
+        (ring_prod_i[ring][SeqWidth-1:DepthBits] == cons_q[ring][SeqWidth-1:DepthBits]);
+    assign posted_clip = posted_small ? count_t'(posted_low) : count_t'(QueueDepth);
+
+    // Descriptors to the end of the ring, up to the depth
+    assign free = ~index & mask;
+    assign ring_clip = ((free[SeqWidth-1:DepthBits] != '0) || (&free[DepthBits-1:0])) ?
+        count_t'(QueueDepth) : count_t'(free[DepthBits-1:0]) + count_t'(1);
+
+    // Descriptors to the end of the page, up to the depth
     assign page_slot = ring_desc_base_i[ring][PageLow-1:DescLow] + index[PageDescWidth-1:0];
-    assign page_room = (PageDescWidth + 1)'(2 ** PageDescWidth) - (PageDescWidth + 1)'(page_slot);
-    assign ring_limit[ring] = least(
-        least(clip(RoomWidth'(posted)), clip(ring_room)), clip(RoomWidth'(page_room))
-    );
+    assign page_clip = (&page_slot[PageDescWidth-1:DepthBits]) ?
+        count_t'(QueueDepth) - count_t'(page_slot[DepthBits-1:0]) : count_t'(QueueDepth);
+
+    assign ring_limit[ring] = least(least(posted_clip, ring_clip), page_clip);
   end
 
   // Select the ring's limit and the limit of the queue and the turn
@@ -309,19 +332,25 @@ module ion_ctrl_fetch
   for (genvar ring = 0; ring < Rings; ring++) begin : gen_ring
     logic issue_here;
     logic pop_here;
+    logic issue_carry;
 
     assign issue_here = ar_fire && (ring_q == RingWidth'(ring));
-    assign pop_here   = queue_pop && (head_o.ring == RingWidth'(ring));
+    assign pop_here = queue_pop && (head_o.ring == RingWidth'(ring));
+    assign issue_carry = ((DepthBits + 1)'(cons_q[ring][DepthBits-1:0]) + (DepthBits + 1)'(count_q))
+        >= (DepthBits + 1)'(QueueDepth);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cons_q[ring]    <= '0;
-        pending_q[ring] <= '0;
+        cons_q[ring]      <= '0;
+        cons_next_q[ring] <= seq_upper_t'(1);
+        pending_q[ring]   <= '0;
       end else begin
         if (ring_reset_i[ring]) begin
-          cons_q[ring] <= '0;
+          cons_q[ring]      <= '0;
+          cons_next_q[ring] <= seq_upper_t'(1);
         end else if (issue_here) begin
-          cons_q[ring] <= cons_q[ring] + SeqWidth'(count_q);
+          cons_q[ring]      <= cons_q[ring] + SeqWidth'(count_q);
+          cons_next_q[ring] <= cons_next_q[ring] + seq_upper_t'(issue_carry);
         end
         pending_q[ring] <= pending_q[ring] + (issue_here ? count_q : '0) - count_t'(pop_here);
       end
@@ -454,7 +483,38 @@ module ion_ctrl_fetch
   );
 
   // Assertions
+  if ((QueueDepth & (QueueDepth - 1)) != 0 || QueueDepth < 2) begin : gen_depth_check
+    $error("ion_ctrl_fetch: the descriptor queue depth must be a power of two");
+  end
+
 `ifndef SYNTHESIS
+  // Each ring's limit is that of its full posted count, ring room and page room
+  for (genvar ring = 0; ring < Rings; ring++) begin : gen_limit_check
+    logic   [   SeqWidth-1:0] posted;
+    room_t                    ring_room;
+    logic   [PageDescWidth:0] page_room;
+    count_t                   limit;
+
+    assign posted = ring_prod_i[ring] - cons_q[ring];
+    assign ring_room = {1'b0, gen_ring_limit[ring].free} + RoomWidth'(1);
+    assign page_room = (PageDescWidth + 1)'(2 ** PageDescWidth)
+        - (PageDescWidth + 1)'(gen_ring_limit[ring].page_slot);
+    assign limit = least(
+        least(clip(RoomWidth'(posted)), clip(ring_room)), clip(RoomWidth'(page_room))
+    );
+
+    ion_ctrl_fetch_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_limit[ring] == limit)
+    else $error("ion_ctrl_fetch: ring %0d limit %0d, expected %0d", ring, ring_limit[ring], limit);
+  end
+
+  for (genvar ring = 0; ring < Rings; ring++) begin : gen_cons_next_check
+    ion_ctrl_fetch_cons_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cons_next_q[ring] == cons_q[ring][SeqWidth-1:DepthBits] + seq_upper_t'(1))
+    else $error("ion_ctrl_fetch: ring %0d's next upper consumer index out of step", ring);
+  end
+
   ion_ctrl_fetch_page :
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_ar_valid_o |-> 32'(desc_ar_o.addr[PageLow-1:0]) + (32'(desc_ar_o.len) + 1) * BeatBytes

@@ -267,6 +267,7 @@ module ion_ctrl_fetch_fv
       end
       for (int ring = 0; ring < Rings; ring++) begin
         assert (u_dut.cons_q[ring] == reads_end[ring]);
+        assert (u_dut.cons_next_q[ring] == u_dut.cons_q[ring][15:2] + 14'd1);
       end
       if (u_dut.state_q == 2'd2 || u_dut.state_q == 2'd3) begin
         assert (u_dut.seq_q == u_dut.cons_q[u_dut.ring_q]);
