@@ -142,7 +142,6 @@ module ion_rob
   logic                                  release_read;
   logic                                  release_last;
   logic                                  tag_freed;
-  tag_count_t                            tags_freed;
   beat_count_t                           beats_freed;
   slot_t                                 release_addr;
   beat_t                                 release_beat;
@@ -209,6 +208,24 @@ module ion_rob
       .count    (ar_count)
   );
 
+  // Count the free tags and beats both with and without what release frees
+  // Release frees a tag on the consumer's ready in the same cycle, so both
+  // counts are formed ahead and that ready only selects one. The counts are
+  // kept nets, or synthesis adds the freed beats behind the select.
+  (* keep *)
+  tag_count_t  tags_kept;
+  (* keep *)
+  tag_count_t  tags_returned;
+  (* keep *)
+  beat_count_t beats_kept;
+  (* keep *)
+  beat_count_t beats_returned;
+
+  assign tags_kept = free_tags_q - tag_count_t'(issue);
+  assign tags_returned  = free_tags_q + tag_count_t'(1) + tag_count_t'(out_joined) - tag_count_t'(issue);
+  assign beats_kept = free_beats_q - (issue ? beat_count_t'(req_i.beats) : '0);
+  assign beats_returned = free_beats_q + beats_freed - (issue ? beat_count_t'(req_i.beats) : '0);
+
   // Allocate tags, buffer beats and queue entries in order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,9 +243,8 @@ module ion_rob
       if (queue_push) begin
         queue_write_q <= queue_write_q + queue_addr_t'(1);
       end
-      free_tags_q <= free_tags_q - tag_count_t'(issue) + tags_freed;
-      free_beats_q <= free_beats_q - (issue ? beat_count_t'(req_i.beats) : '0)
-                      + (tag_freed ? beats_freed : '0);
+      free_tags_q <= tag_freed ? tags_returned : tags_kept;
+      free_beats_q <= tag_freed ? beats_returned : beats_kept;
       free_entries_q <= free_entries_q - queue_count_t'(queue_push) + queue_count_t'(queue_read);
     end
   end
@@ -625,7 +641,6 @@ module ion_rob
 
   // Free the tag and its beats once the last beat is taken
   assign tag_freed   = rel_valid_o && rel_ready_i && out_frees_q;
-  assign tags_freed  = tag_count_t'(tag_freed) + tag_count_t'(tag_freed && out_joined);
   assign beats_freed = out_size_q;
 
   assign rel_valid_o = out_valid_q;
