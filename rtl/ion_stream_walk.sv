@@ -199,27 +199,36 @@ module ion_stream_walk
       check_bag    <= '0;
       offsets_slot <= job_i.offsets_addr[BeatShift-1:2];
       read_valid   <= 1'b0;
-    end else if (desc_push && (desc_in.kind inside {BagBad, BagReadErr})) begin
-      // Stop at the first bad offset, and drop the offset read behind it
-      check_state <= CheckStop;
-      read_valid  <= 1'b0;
     end else begin
-      read_valid <= check_read;
+      // Take the offset read
+      // Its registers load even where the check stops in the same cycle,
+      // because nothing reads them once the check has stopped, so the limit
+      // compares reach only the state and the valid flag.
       if (check_read) begin
         read_base  <= (check_state == CheckBase);
         read_err   <= head_i[ArrayOffsets].err;
         read_value <= head_i[ArrayOffsets].data[offsets_slot*32+:32];
-        if (head_i[ArrayOffsets].err) begin
-          check_state <= CheckStop;
-        end else begin
+        if (!head_i[ArrayOffsets].err) begin
           offsets_slot <= offsets_slot + word_slot_t'(1);
           if (check_state == CheckBags) begin
             check_bag <= check_bag + 32'd1;
-            if (check_bag == job_last_bag) begin
-              check_state <= CheckStop;
-            end
-          end else begin
+          end
+        end
+      end
+
+      // Stop at the first bad offset, and drop the offset read behind it
+      if (desc_push && (desc_in.kind inside {BagBad, BagReadErr})) begin
+        check_state <= CheckStop;
+        read_valid  <= 1'b0;
+      end else begin
+        read_valid <= check_read;
+        if (check_read) begin
+          if (head_i[ArrayOffsets].err) begin
+            check_state <= CheckStop;
+          end else if (check_state != CheckBags) begin
             check_state <= CheckBags;
+          end else if (check_bag == job_last_bag) begin
+            check_state <= CheckStop;
           end
         end
       end
