@@ -136,6 +136,8 @@ module ion_rob
   // Release
   logic                                  head_is_read;
   logic                                  head_done;
+  logic                                  head_done_q;
+  logic         [              Tags-1:0] done_next;
   logic                                  head_joined;
   logic                                  out_free;
   logic                                  release_go;
@@ -447,14 +449,43 @@ module ion_rob
     end
   end
 
-  assign head         = entry_t'(head_word[EntryWidth-1:0]);
+  assign head = entry_t'(head_word[EntryWidth-1:0]);
+
+  // Look up the next head's done flag a cycle ahead
+  // The next head is the entry behind the head after a pop, the arriving
+  // queue word where the read-ahead runs empty, or the head itself. Each is
+  // looked up in the done flags' next values and the pop only selects one,
+  // so the head's tag drives no table select on the release path. A queue
+  // word's tag sits above its last beat.
+  localparam int unsigned TagLow = $bits(beat_t);
+
+  logic next_from_arriving;
+  logic done_head;
+  logic done_ahead;
+  logic done_arriving;
+
+  assign next_from_arriving = (prefetch_count == '0)
+                              || (head_pop && (prefetch_count == PrefetchCountWidth'(1)));
+  assign done_head = done_next[head.tag];
+  assign done_ahead = done_next[ahead_q[1][TagLow+:TagIndexWidth]];
+  assign done_arriving = done_next[queue_read_data[TagLow+:TagIndexWidth]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_done_q <= 1'b0;
+    end else if (next_from_arriving) begin
+      head_done_q <= done_arriving;
+    end else begin
+      head_done_q <= head_pop ? done_ahead : done_head;
+    end
+  end
 
   // Release the head entry
   // A token leaves at once. A read leaves one beat per cycle once its last
   // beat has been written, which the done flag records a cycle later.
   assign head_is_read = (head.tok.kind == TokRow);
   assign out_free     = !out_valid_q || rel_ready_i;
-  assign release_go   = out_free && head_valid && (!head_is_read || head_done);
+  assign release_go   = out_free && head_valid && (!head_is_read || head_done_q);
   assign release_read = release_go && head_is_read;
   assign head_pop     = release_go && release_last;
 
@@ -527,20 +558,24 @@ module ion_rob
     // A split row is complete once both of its tags are done. Tags are taken
     // in order and the second part is the next read issued, so the tag above
     // a split first part holds that second part once the allocator has moved
-    // past it. The flag lags the done flags by a cycle, which keeps the lookup
-    // on the release path a single register select as in the bf16 build.
+    // past it. The flag lags the done flags by a cycle, and release looks up
+    // its next value for the next head a cycle ahead, as in the bf16 build.
+    always_comb begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        if (issue && (next_tag_q == tag_t'(tag))) begin
+          done_next[tag] = 1'b0;
+        end else begin
+          done_next[tag] = tag_done_q[tag]
+              && (!tag_split_q[tag] || (!next_unissued[tag] && next_done[tag]));
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         row_done_q <= '0;
       end else begin
-        for (int unsigned tag = 0; tag < Tags; tag++) begin
-          if (issue && (next_tag_q == tag_t'(tag))) begin
-            row_done_q[tag] <= 1'b0;
-          end else begin
-            row_done_q[tag] <= tag_done_q[tag]
-                && (!tag_split_q[tag] || (!next_unissued[tag] && next_done[tag]));
-          end
-        end
+        row_done_q <= done_next;
       end
     end
 
@@ -604,6 +639,18 @@ module ion_rob
     assign release_err      = head_is_read && tag_err_q[head.tag];
     assign release_size     = beat_count_t'(head.last_beat) + beat_count_t'(1);
     assign out_joined       = 1'b0;
+
+    // Form the done flags' next values, as the flags take them
+    always_comb begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        if (issue && (next_tag_q == tag_t'(tag))) begin
+          done_next[tag] = 1'b0;
+        end else begin
+          done_next[tag] = tag_done_q[tag]
+              || (write_valid_q && write_last_q && (write_tag_q == tag_t'(tag)));
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -747,6 +794,15 @@ module ion_rob
   ion_rob_release_order :
   assert property (@(posedge clk) disable iff (!rst_n) release_read |-> head.tag == release_tag_q)
   else $error("ion_rob: tag %0d released, expected tag %0d", head.tag, release_tag_q);
+
+  ion_rob_tag_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid |-> head.tag == head_word[TagLow+:TagIndexWidth])
+  else $error("ion_rob: tag field of the queue word is not where the lookup reads it");
+
+  ion_rob_head_done :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_done_q == head_done)
+  else $error("ion_rob: registered done flag of tag %0d differs from its lookup", head.tag);
 
   ion_rob_release_done :
   assert property (@(posedge clk) disable iff (!rst_n)

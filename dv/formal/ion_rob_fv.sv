@@ -354,6 +354,9 @@ module ion_rob_fv
       assert (u_dut.queue_read_q == read_seq[1:0]);
       assert (seq_t'(write_seq_q - release_seq_q) <= seq_t'(QueueDepth + 5));
       assert (u_dut.prefetch_count <= 2'd3);
+      if (u_dut.head_valid) begin
+        assert (u_dut.head_done_q == u_dut.head_done);
+      end
       assert (32'(u_dut.prefetch_count) + 32'(u_dut.queue_data_valid_q) <= 3);
       for (int offset = 0; offset < QueueDepth; offset++) begin
         if (3'(offset) < queued) begin

@@ -460,6 +460,9 @@ module ion_rob_q_fv
       assert (u_dut.free_entries_q <= 3'(QueueDepth));
       assert (u_dut.queue_read_q == u_dut.queue_write_q - 2'(queued));
       assert (u_dut.prefetch_count <= 2'(AheadDepth));
+      if (u_dut.head_valid) begin
+        assert (u_dut.head_done_q == u_dut.head_done);
+      end
       assert (32'(u_dut.prefetch_count) + 32'(reading) <= AheadDepth);
 
       // Words are legal and the parts of a split row follow each other
