@@ -158,9 +158,9 @@ Each figure below was measured by the make target named with it, on an
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
 | Mutants killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
-| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 26.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -101.8 ps over 20 endpoints, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
-| Cells, flops, register-file tiles and area of build S after synthesis | 551,924 cells, 108,122 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,341 µm² | | `make synth` |
-| Synthesis of build Q at full size, same corner and constraints | met with 62.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -32.3 ps over 8 endpoints, none of them in the arithmetic, whose thinnest margin is 62.4 ps (see the known issues); 704,623 cells, 141,572 flops, the same 66 tiles as build S, 114,072 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 77.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -23.1 ps over 12 endpoints, all in the version manager's drop pick, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
+| Cells, flops, register-file tiles and area of build S after synthesis | 555,227 cells, 108,458 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,714 µm² | | `make synth` |
+| Synthesis of build Q at full size, same corner and constraints | met with 70.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -56.3 ps over 3 endpoints, all in the streamer's offsets check, none of them in the arithmetic, whose thinnest margin is 89.7 ps (see the known issues); 711,779 cells, 142,381 flops, the same 66 tiles as build S, 114,624 µm², storage as planned | met | `make synth BUILD_CFG=q` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
@@ -224,37 +224,51 @@ changes no real layout.
 ## Known issues
 
 - `make synth` of build S meets the clock by the synthesis tool's layout
-  estimate with 26.0 ps to spare, but with ideal clocks and no repair 20
-  endpoints are below zero, worst -101.8 ps, none of them in the arithmetic:
-  the streamer's bag limit and bag queue (-101.8 ps and -94.3 ps from its
-  read error flag, -62.5 ps from its read base), the fetch unit's completion
-  address (-47.6 ps), the
-  streamer's request into the read tracker's free beat count (-32.3 ps) and
-  the read tracker's write address (-15.1 ps). The thinnest margin of the
-  arithmetic is 128.4 ps, into a bf16 multiplier's first stage. The paths of
-  the previous synthesis runs were fixed in the RTL: each accumulator lane
-  loads its own copy of the row weight, the merge tree decodes its operand
-  selects a cycle early and compares magnitudes in a tree, the version
-  manager encodes the drained table from its one-hot pick, and the fetch unit
-  limits each ring's read before the ring select. Those copies are kept
-  apart with `keep` attributes, without which synthesis merges them again.
-  The adder forms its exponent differences and its near-path exponents with
-  parallel-prefix adders, because synthesis built ripple chains for them
-  that left a merge node's compensation adder 49.2 ps short in its alignment
-  stage. The synthesis tool spends the time that the RTL frees on area, so
-  its failing paths move between runs, also where their own unit did not
-  change: the streamer's bag limit went from -15.8 ps to -101.8 ps over the
-  operand package and the adder change, which left the streamer as it was.
-  The synthesized block grew by 22,570 cells (2,146 µm²) over the same
-  changes.
+  estimate with 77.0 ps to spare, but with ideal clocks and no repair 12
+  endpoints are below zero, worst -23.1 ps, all in the version manager's drop
+  pick: from its pending drops into its search mask (-23.1 ps) and its
+  one-hot pick (-1.4 ps). The thinnest margin of the arithmetic is 128.4 ps,
+  into a bf16 multiplier's first stage. The paths of the previous synthesis
+  runs were fixed in the RTL: each accumulator lane loads its own copy of the
+  row weight, the merge tree decodes its operand selects a cycle early and
+  compares magnitudes in a tree, the version manager encodes the drained
+  table from its one-hot pick, and the fetch unit limits each ring's read
+  before the ring select. The adder forms its exponent differences and its
+  near-path exponents with parallel-prefix adders. The fetch unit forms its
+  completion addresses without a carry behind its info queue or through the
+  upper address bits, sizes each read from registered limits in the address
+  cycle, and clips each ring's limits without a carry through their width.
+  The streamer keeps its bag length and end limit adders apart and adds the
+  end limit in two halves, carries an empty flag with each bag, loads its
+  address stage whenever the stage may take an item, and loads its offset
+  read registers apart from the bad-offset stop. The read tracker holds its
+  read-ahead in shifting entries, registers the head's done flag from the
+  next head's lookup, forms each read ID's slot and last-beat flag ahead of
+  the ID select, and forms its free counts with and without a release ahead
+  of the consumer's ready. The version manager picks from its upper and
+  wrapped searches side by side. The copies and the sums that must stay
+  apart are kept with `keep` attributes, without which synthesis merges them
+  again. The synthesis tool spends the time that the RTL frees on area, and
+  builds ripple chains and unbuffered wide fan-outs wherever its layout
+  estimate leaves time, so its failing paths move between runs, also where
+  their own unit did not change. Over the runs of the changes above that
+  followed the adder and multiplier changes, build S's worst slack with
+  ideal clocks ranged from -168.9 ps to -18.3 ps and build Q's from
+  -224.5 ps to 15.0 ps (no endpoint below zero), each time on paths other
+  than those fixed before them.
 - `make pnr`, the equivalence proofs of its netlists, the gate-level runs and
   `make coverage` have not been run since the adder and multiplier changes
-  above. The layout table, the rows of the results that name `make pnr`, and
-  the coverage figures are from the sources before them. The adder and the
-  multiplier were compared with their previous RTL by a bounded SAT miter in
-  Yosys over every input once the pipeline had filled, outside the project's
-  targets, besides the vector and unit tests. So were the three leaves before
-  and after they took their operand functions from the package.
+  above, nor since the timing changes of the control, streamer, read
+  tracker, version manager and dequantizer. The layout table, the rows of the
+  results that name `make pnr`, and the coverage figures are from the sources
+  before them. Nor were the whole of `make test`, `make formal` and
+  `make mutants` run after the timing changes, only each changed unit's
+  tests, proofs and mutant rows and a set of top-level tests. The adder and
+  the multiplier were compared with their previous RTL by a bounded SAT miter
+  in Yosys over every input once the pipeline had filled, outside the
+  project's targets, besides the vector and unit tests. So were the three
+  leaves before and after they took their operand functions from the
+  package.
 - `make pnr` of build S fails on one step: `ion_merge` laid out alone is
   2.0 ps short of hold at BC, on the path from a final adder's sum register
   through one inverter into a result buffer tile's write data, whose
@@ -319,18 +333,15 @@ changes no real layout.
   take a rounding carry out of an all-ones significand, which no build Q test
   of the coverage run reaches.
 - `make synth BUILD_CFG=q` meets 1,739 ps by the tool's layout estimate with
-  62.0 ps to spare, but with ideal clocks and no repair 8 endpoints are below
-  zero, worst -32.3 ps, all in the streamer and the fetch unit: the
-  streamer's rows left (-32.3 ps), its metadata fetch address (-25.7 ps) and
-  beat count (-1.9 ps), the fetch unit's completion address (-21.6 ps), and
-  the streamer's address stage (-14.0 ps). The thinnest margin of the
-  arithmetic is 62.4 ps, in a dequantizer adder's second stage. The paths
-  that were worst before the adder and multiplier changes now have a merge
-  node's error sum into its compensation adder's alignment at 347.2 ps (from
-  -62.7 ps), a dequantizer adder's last stage at 208.7 ps (from -17.5 ps) and
-  the multiplier's rounding decision into its remainder at 769.0 ps (from
-  6.4 ps), because its last stage now reads an all-ones flag that the stage
-  before registers.
+  70.0 ps to spare, but with ideal clocks and no repair 3 endpoints are below
+  zero, worst -56.3 ps, all in the streamer's offsets check: the bag limit
+  compares into the check's state (-56.3 ps, a magnitude compare that
+  synthesis built as a ripple chain) and the job's last bag (-20.3 ps, a
+  decrement behind the staged job select). The thinnest margin of the
+  arithmetic is 89.7 ps, in a dequantizer adder's second stage. The read
+  tracker's buffer read address and release slot, once -58.9 ps and -9.4 ps
+  from its read-ahead's pointer, and the version manager's pick, once
+  -5.3 ps, now have 373.1 ps, 466.6 ps and 177.2 ps.
 - When a bfloat16 row is followed by a Q8 row whose dimension is a multiple
   of 32, the dequantizer can lose one group cycle at the boundary, because a
   bfloat16 row leaves its input queue no lead to hide the scale beat in
