@@ -4,6 +4,7 @@ module ion_pq_topk_list
   import ion_pq_pkg::*;
 #(
     parameter int unsigned Cells     = ListCells,
+    parameter int unsigned OrderWidth = ion_pq_pkg::OrderWidth,
     parameter type         payload_t = logic
 ) (
     input  logic                      clk,

@@ -15,3 +15,7 @@ lint_off -rule SYMRSVDWORD -file "*ion_pq_*.sv" -match "*abort*"
 
 // The PQ package also holds register constants that only the testbenches and the header check use
 lint_off -rule UNUSEDPARAM -file "*ion_pq_pkg.sv"
+
+// The top-k list takes its order width as a parameter, so that proofs can run it narrower, and
+// the package value it hides is the default
+lint_off -rule VARHIDDEN -file "*ion_pq_topk_list.sv" -match "*OrderWidth*"
