@@ -171,6 +171,137 @@ module ion_pq_topk_list
   ion_pq_topk_list_k_range :
   assert property (k != '0 && 32'(k) <= Cells)
   else $error("ion_pq_topk_list: k of %0d", k);
+
+  // Reference of the job's best entries since the last clear, for checks only
+  localparam int unsigned RefCountWidth = $clog2(Cells + 1);
+
+  typedef logic [RefCountWidth-1:0] ref_count_t;
+
+  logic     [OrderWidth-1:0] ref_order_q       [Cells];
+  payload_t                  ref_payload_q     [Cells];
+  ref_count_t                ref_count_q;
+  logic     [OrderWidth-1:0] ref_order_next    [Cells];
+  payload_t                  ref_payload_next  [Cells];
+  ref_count_t                ref_count_next;
+  int unsigned               ref_place;
+  logic                      drained_q;
+  logic     [    KWidth-1:0] quiet_q;
+  logic     [    KWidth-1:0] k_q;
+  logic     [           1:0] steady_q;
+  logic                      worst_ref_valid_q;
+  logic     [OrderWidth-1:0] worst_ref_order_q;
+
+  // Insert in rank order, an equal key after the ones already held
+  always_comb begin
+    ref_order_next   = ref_order_q;
+    ref_payload_next = ref_payload_q;
+    ref_count_next   = ref_count_q;
+    ref_place        = Cells;
+    if (clear) begin
+      ref_count_next = '0;
+    end else if (shift) begin
+      for (int unsigned index = 0; index + 1 < Cells; index++) begin
+        ref_order_next[index]   = ref_order_q[index+1];
+        ref_payload_next[index] = ref_payload_q[index+1];
+      end
+      if (ref_count_q != '0) begin
+        ref_count_next = ref_count_q - ref_count_t'(1);
+      end
+    end else if (in_valid) begin
+      ref_place = 32'(ref_count_q);
+      for (int index = Cells - 1; index >= 0; index--) begin
+        if (index < 32'(ref_count_q) && in_order < ref_order_q[index]) begin
+          ref_place = index;
+        end
+      end
+      for (int unsigned index = Cells - 1; index > 0; index--) begin
+        if (index > ref_place) begin
+          ref_order_next[index]   = ref_order_q[index-1];
+          ref_payload_next[index] = ref_payload_q[index-1];
+        end
+      end
+      if (ref_place < Cells) begin
+        ref_order_next[ref_place]   = in_order;
+        ref_payload_next[ref_place] = in_payload;
+      end
+      if (32'(ref_count_q) != Cells) begin
+        ref_count_next = ref_count_q + ref_count_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ref_order_q   <= ref_order_next;
+    ref_payload_q <= ref_payload_next;
+  end
+
+  // Count quiet cycles, drains and steady cycles, and follow the k-th entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_count_q       <= '0;
+      drained_q         <= 1'b0;
+      quiet_q           <= KWidth'(Cells);
+      k_q               <= '0;
+      steady_q          <= '0;
+      worst_ref_valid_q <= 1'b0;
+      worst_ref_order_q <= '0;
+    end else begin
+      ref_count_q <= ref_count_next;
+      if (clear) begin
+        drained_q <= 1'b0;
+      end else if (shift) begin
+        drained_q <= 1'b1;
+      end
+      if (in_valid) begin
+        quiet_q <= KWidth'(1);
+      end else if (32'(quiet_q) < Cells) begin
+        quiet_q <= quiet_q + KWidth'(1);
+      end
+      k_q <= k;
+      if (clear || shift || k != k_q) begin
+        steady_q <= '0;
+      end else if (steady_q != 2'd2) begin
+        steady_q <= steady_q + 2'd1;
+      end
+      worst_ref_valid_q <= 1'b0;
+      worst_ref_order_q <= '0;
+      for (int unsigned index = 0; index < Cells; index++) begin
+        if (32'(k_q) == index + 1) begin
+          worst_ref_valid_q <= entry_valid[index];
+          worst_ref_order_q <= entry_order[index];
+        end
+      end
+    end
+  end
+
+  // Once no insertion came for k cycles, the first k cells hold the job's
+  // best min(k, inserted) entries in rank order
+  for (genvar index = 0; index < Cells; index++) begin : gen_best
+    ion_pq_topk_list_best :
+    assert property (32'(quiet_q) >= 32'(k) && !drained_q && index < 32'(k) |->
+      entry_valid[index] == (index < 32'(ref_count_q))
+      && (!entry_valid[index] || (entry_order[index] == ref_order_q[index]
+                                  && entry_payload[index] == ref_payload_q[index])))
+    else $error("ion_pq_topk_list: cell %0d does not hold the entry of rank %0d", index, index);
+  end
+
+  // Every drain step takes the best entry left
+  ion_pq_topk_list_drain_best :
+  assert property (shift |-> ref_count_q != '0 && head_order == ref_order_q[0]
+                   && head_payload == ref_payload_q[0])
+  else $error("ion_pq_topk_list: drained an entry that is not the best left");
+
+  // The threshold is the k-th entry of two cycles before, so k entries of
+  // the job rank at or ahead of it
+  ion_pq_topk_list_worst :
+  assert property (worst_valid == worst_ref_valid_q
+                   && (!worst_valid || worst_order == worst_ref_order_q))
+  else $error("ion_pq_topk_list: threshold is not the k-th entry");
+
+  ion_pq_topk_list_threshold :
+  assert property (worst_valid && steady_q == 2'd2 && k == k_q && !drained_q |->
+    32'(ref_count_q) >= 32'(k) && ref_order_q[k-1] <= worst_order)
+  else $error("ion_pq_topk_list: threshold ranks ahead of the job's k-th entry");
 `endif
 
 endmodule
