@@ -8,7 +8,8 @@ FORMAL_PROOFS ?= \
 	ion_rob_q-stream ion_rob_q-slots ion_rob_q-order ion_rob_q-data ion_rob_q-progress ion_rob_q-reach \
 	ion_vermgr-hold ion_vermgr-events ion_vermgr-commit ion_vermgr-queue \
 	ion_ctrl_fetch-progress ion_ctrl_fetch-once ion_ctrl_admit \
-	ion_memport-page ion_memport-completion
+	ion_memport-page ion_memport-completion \
+	ion_pq_topk_list-cells4 ion_pq_topk_list-cells8 ion_pq_topk_list-reach
 
 # The induction of the read tracker's return rules takes about 5 minutes, so it
 # runs only on request:
