@@ -547,6 +547,54 @@ module ion_pq_topk
   assert property (list_shift |-> token_head_valid && token_ok && (&at_mark) && head_valid)
   else $error("ion_pq_topk: drain without an ok end token");
 
+  // The list gets what its own checks assume
+  count_t list_k_last_q;
+  count_t inserted_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_k_last_q   <= AllCells;
+      inserted_last_q <= '0;
+    end else begin
+      list_k_last_q   <= list_k_q;
+      inserted_last_q <= inserted_q;
+    end
+  end
+
+  ion_pq_topk_drain_quiet :
+  assert property (list_shift |-> !ins_valid_q && since_q >= list_k_q)
+  else $error("ion_pq_topk: drain %0d cycles after an insertion, k %0d", since_q, list_k_q);
+
+  ion_pq_topk_insert_fill :
+  assert property (ins_valid_q |-> owner_valid_q && (phase_q == PhaseFill || phase_q == PhaseSettle))
+  else $error("ion_pq_topk: insertion during a drain or clear");
+
+  ion_pq_topk_k_held :
+  assert property (list_k_q != list_k_last_q |-> inserted_last_q == '0)
+  else $error("ion_pq_topk: k of the list changed after an insertion");
+
+  // Every candidate of a job is inserted before its list is cleared, and the
+  // job's count is min(k, inserted)
+  ion_pq_topk_job_inserted :
+  assert property (list_clear |-> token_head_valid && (&at_mark) && !ins_valid_q)
+  else $error("ion_pq_topk: list of slot %0d cleared with candidates left", token_head.tok.slot);
+
+  ion_pq_topk_job_count :
+  assert property (list_clear |-> done_count_q == (token_ok ? job_count : '0))
+  else
+    $error(
+        "ion_pq_topk: slot %0d done with count %0d of %0d inserted",
+        token_head.tok.slot,
+        done_count_q,
+        inserted_q
+    );
+
+  // The threshold applies only while its job owns the list
+  ion_pq_topk_threshold_owner :
+  assert property (threshold_gate_delay_q |-> owner_valid_q && owner_slot_q == threshold_slot_delay_q)
+  else $error("ion_pq_topk: threshold of slot %0d after its list was cleared",
+              threshold_slot_delay_q);
+
   // Results and done
   ion_pq_topk_result_order :
   assert property (result_valid |-> result.rank == CellWidth'(results_sent_q))

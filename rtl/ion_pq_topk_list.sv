@@ -235,7 +235,8 @@ module ion_pq_topk_list
     ref_payload_q <= ref_payload_next;
   end
 
-  // Count quiet cycles, drains and steady cycles, and follow the k-th entry
+  // Count quiet cycles, drains and cycles since the clear, and follow the
+  // k-th entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_count_q       <= '0;
@@ -258,7 +259,7 @@ module ion_pq_topk_list
         quiet_q <= quiet_q + KWidth'(1);
       end
       k_q <= k;
-      if (clear || shift || k != k_q) begin
+      if (clear) begin
         steady_q <= '0;
       end else if (steady_q != 2'd2) begin
         steady_q <= steady_q + 2'd1;
@@ -291,15 +292,16 @@ module ion_pq_topk_list
                    && head_payload == ref_payload_q[0])
   else $error("ion_pq_topk_list: drained an entry that is not the best left");
 
-  // The threshold is the k-th entry of two cycles before, so k entries of
-  // the job rank at or ahead of it
+  // The threshold is the k-th entry of a cycle before, selected by the k of
+  // two cycles before, so from two cycles after a clear until the drain, k
+  // entries of the job rank at or ahead of it
   ion_pq_topk_list_worst :
   assert property (worst_valid == worst_ref_valid_q
                    && (!worst_valid || worst_order == worst_ref_order_q))
   else $error("ion_pq_topk_list: threshold is not the k-th entry");
 
   ion_pq_topk_list_threshold :
-  assert property (worst_valid && steady_q == 2'd2 && k == k_q && !drained_q |->
+  assert property (worst_valid && steady_q == 2'd2 && !drained_q |->
     32'(ref_count_q) >= 32'(k) && ref_order_q[k-1] <= worst_order)
   else $error("ion_pq_topk_list: threshold ranks ahead of the job's k-th entry");
 `endif
