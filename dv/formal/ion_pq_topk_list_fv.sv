@@ -108,7 +108,7 @@ module ion_pq_topk_list_fv
       end else if (quiet_q != AllCells) begin
         quiet_q <= quiet_q + count_t'(1);
       end
-      if (clear || shift || k != k_q) begin
+      if (clear) begin
         steady_q <= '0;
       end else if (steady_q != 2'd2) begin
         steady_q <= steady_q + 2'd1;
@@ -355,7 +355,7 @@ module ion_pq_topk_list_fv
 
       // The threshold is the k-th entry, so k entries of the job rank ahead
       // of anything that it filters out
-      if (worst_valid && steady_q == 2'd2 && k == k_q && drained_q == '0) begin
+      if (worst_valid && steady_q == 2'd2 && drained_q == '0) begin
         if (worst_order < watch_q) begin
           assert (better_q >= k_count);
         end
