@@ -582,6 +582,39 @@ module ion_pq_reader_release
   ion_pq_reader_release_head_progress :
   assert property (32'(head_stall_q) < HeadStallLimit)
   else $error("ion_pq_reader_release: queued entries not at the head for %0d cycles", head_stall_q);
+
+  // Once the oldest read's next beat is in the buffer, it leaves within the
+  // bound while the builder, the LUT interlock and the credits let it go. The
+  // bound covers the queue read-ahead and an end token of each job slot
+  // queued ahead of it.
+  localparam int unsigned ReleaseStallLimit = 8;
+
+  logic [3:0] release_stall_q;
+  logic       release_open;
+
+  always_comb begin
+    release_open = tag_live_q[release_tag_q] && written_q[read_addr_q] && lut_in_ready && !gate_q;
+    for (int unsigned queue = 0; queue < ItemSlots; queue++) begin
+      if (credits_q[queue] == '0) begin
+        release_open = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_stall_q <= '0;
+    end else if (release_open && !free_slot) begin
+      release_stall_q <= release_stall_q + 4'd1;
+    end else begin
+      release_stall_q <= '0;
+    end
+  end
+
+  ion_pq_reader_release_progress :
+  assert property (32'(release_stall_q) < ReleaseStallLimit)
+  else $error("ion_pq_reader_release: slot %0d held %0d cycles after its beat arrived",
+              read_addr_q, release_stall_q);
 `endif
 
 endmodule
