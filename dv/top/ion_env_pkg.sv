@@ -144,6 +144,7 @@ package ion_env_pkg;
     int unsigned rung[8];
     int unsigned ring_weight[8];
     bit ring_used[8];
+    int unsigned ring_rebases[8];
 
     // Tables
     ion_version pending_version[64];
@@ -617,8 +618,8 @@ package ion_env_pkg;
         // Completion indices
         for (int r = 0; r < 8; r++) begin
           if (ring_used[r] && (cause[r] || round % 4 == 0)) begin
-            drv.read(RegRingBase + r * RegRingStride + RingCplIdx, data);
-            sb.note_cpl_idx(r, data[15:0]);
+            bit noted;
+            read_cpl_idx(r, data, noted);
           end
         end
 
@@ -644,6 +645,23 @@ package ion_env_pkg;
       end
       service_running = 0;
     endtask
+
+    // Read a ring's completion index for the scoreboard
+    // An accepted rebase zeroes the index, and a read that a rebase overtakes can return that zero
+    // before the test restarts the ring in the scoreboard, so such a read is not noted.
+    task read_cpl_idx(int r, output logic [31:0] data, output bit noted);
+      int unsigned rebases;
+      rebases = ring_rebases[r];
+      drv.read(ring_reg(r, RingCplIdx), data);
+      noted = ring_used[r] && ring_rebases[r] == rebases;
+      if (noted) sb.note_cpl_idx(r, data[15:0]);
+    endtask
+
+    // Take a ring from the service while a rebase restarts its indices
+    function void ring_out(int r);
+      ring_used[r] = 0;
+      ring_rebases[r]++;
+    endfunction
 
     task drain_events();
       logic [31:0] count;
@@ -1653,7 +1671,7 @@ package ion_env_pkg;
       drv.poll(ring_reg(5, RingStatus), 32'h1, 32'h1, 100000, data);
 
       // Keep the service off the ring while its indices restart
-      ring_used[5] = 0;
+      ring_out(5);
       ring_size[5] = 1 << 5;
       ring_desc[5] = alloc(ring_size[5] * 64, 64);
       ring_cpl[5] = alloc(ring_size[5] * 32, 32);

@@ -453,7 +453,7 @@
       drv.poll(ring_reg(r, RingStatus), 32'h1, 32'h1, 20000, data);
 
       // Keep the service off the ring while its indices restart
-      ring_used[r] = 0;
+      ring_out(r);
       if (new_areas || (1 << size_log2) > ring_area[r]) begin
         ring_area[r] = 1 << size_log2;
         ring_desc[r] = alloc(ring_area[r] * 64, 64);
