@@ -278,6 +278,11 @@ exercise it and its cover points. The top-level tests are make targets named
    * - Rebase or resize of an enabled ring refused
      - ``top-ring-ops``, ``top-reg-events``
      - ``ion_cg_reg.cp_event.ring_write_refused``
+   * - Rebase and resize of a disabled ring refused while its last
+       completion write is unanswered, its completion index kept, and a
+       read of that index answered after an accepted rebase
+     - ``top-rebase-cpl``, ``top-rebase-cpl-q``, ``test-ctrl``
+     - ``ion_cg_reg.cp_event.ring_write_refused``
    * - Reset with 128 row reads outstanding, then a register read in the
        first cycle
      - ``top-reset-outstanding``

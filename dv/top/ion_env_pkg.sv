@@ -2195,6 +2195,7 @@ package ion_env_pkg;
 
     `include "ion_test_traffic.svh"
     `include "ion_test_q8.svh"
+    `include "ion_test_rebase.svh"
 
     // Run the test named on the command line
     // Stimulus of a job whose bags read listed rows, bags separated by -1, all with one weight
@@ -2548,6 +2549,7 @@ package ion_env_pkg;
         "q8_cancel": test_q8_cancel();
         "q8_rate": test_q8_rate();
         "bq3": test_bq3();
+        "rebase_cpl": test_rebase_cpl();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

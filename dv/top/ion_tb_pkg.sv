@@ -116,6 +116,10 @@ package ion_tb_pkg;
     ion_read split_first;
     ion_read after_split;
 
+    // Hold the response of a write to one address, while a test acts with that write outstanding
+    bit b_hold;
+    addr_t b_hold_addr;
+
     // Row reads kept with the cycles of their first and last beats, where a test asks
     bit keep_row_reads;
     ion_read kept_reads[$];
@@ -164,6 +168,7 @@ package ion_tb_pkg;
       row_beats_out = 0;
       ar_hold = 0;
       split_hold_armed = 0;
+      b_hold = 0;
       drive = '0;
     endfunction
 
@@ -419,7 +424,8 @@ package ion_tb_pkg;
           if (r_cur.poison) drive.r.data = {8{32'hDEAD_7FA1}};
         end
       end
-      if (!drive.b_valid && b_q.size() != 0 && b_q[0].b_due <= sys.cycle) begin
+      if (!drive.b_valid && b_q.size() != 0 && b_q[0].b_due <= sys.cycle &&
+          !(b_hold && b_q[0].addr == b_hold_addr)) begin
         drive.b_valid = 1;
         drive.b.id = WriteId;
         drive.b.resp = b_q[0].resp;

@@ -176,17 +176,18 @@ TESTS_Q := top-smoke-q top-random-1-q top-corners-q top-errors-q top-commit-betw
 TESTS_Q += top-format-regs-q top-bq3-q top-q8-dims-q top-q8-mixed-q top-q8-format-commit-q
 TESTS_Q += top-q8-split-q top-q8-errors-q top-q8-abort-q top-q8-directed-q top-q8-cancel-q
 TESTS_Q += top-q8-rate-q top-random-q8-q top-order-q8-q top-errors-q8-q top-abort-q8-q
-TESTS_Q += top-commits-q8-q top-reset-outstanding-q8-q top-traffic-q8-q
-TESTS += top-format-regs top-bq3 $(TESTS_Q)
+TESTS_Q += top-commits-q8-q top-reset-outstanding-q8-q top-traffic-q8-q top-rebase-cpl-q
+TESTS += top-format-regs top-bq3 top-rebase-cpl $(TESTS_Q)
 
-# Dumps of the build Q tests, and of the two build S tests that go with them, for the replay
+# Dumps of the build Q tests, and of the build S tests added with them, for the replay
 TOP_DUMP_RUNS_Q := smoke-q:smoke random-1-q:random corners-q:corners errors-q:errors \
 	commit-between-bags-q:commit_between_bags format-regs-q:format_regs bq3-q:bq3 \
 	q8-dims-q:q8_dims q8-mixed-q:q8_mixed q8-format-commit-q:q8_format_commit q8-split-q:q8_split \
 	q8-errors-q:q8_errors q8-abort-q:q8_abort q8-directed-q:q8_directed q8-cancel-q:q8_cancel \
 	q8-rate-q:q8_rate random-q8-q:random order-q8-q:order errors-q8-q:errors abort-q8-q:abort \
-	commits-q8-q:commits reset-outstanding-q8-q:reset_outstanding traffic-q8-q:traffic
-TOP_DUMP_RUNS_S_Q := format-regs:format_regs bq3:bq3
+	commits-q8-q:commits reset-outstanding-q8-q:reset_outstanding traffic-q8-q:traffic \
+	rebase-cpl-q:rebase_cpl
+TOP_DUMP_RUNS_S_Q := format-regs:format_regs bq3:bq3 rebase-cpl:rebase_cpl
 
 # Format bit, capability bit and stride rules; in build S every Q8 staging write is refused
 top-format-regs:
@@ -201,6 +202,14 @@ top-bq3:
 
 top-bq3-q:
 	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,113,$(TOP_OUT)/bq3-q,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3-q)
+
+# Rebase and resize writes to a disabled ring with a completion write outstanding, then an
+# accepted rebase that overtakes a read of the ring's completion index
+top-rebase-cpl:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,211,$(TOP_OUT)/rebase-cpl,+test=rebase_cpl +seed=211 +out=$(TOP_OUT)/rebase-cpl,ion_top)
+
+top-rebase-cpl-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,211,$(TOP_OUT)/rebase-cpl-q,+test=rebase_cpl +seed=211 +out=$(TOP_OUT)/rebase-cpl-q,ion_top)
 
 # Bfloat16 tests of build S on build Q
 top-smoke-q:

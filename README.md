@@ -95,8 +95,8 @@ test units that only build Q has. At the top level:
 
 | Build | Tests |
 | --- | --- |
-| S | every `top-*` test without a `-q` suffix, among them `top-format-regs` (build S refuses Q8 staging) and `top-bq3` |
-| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q` |
+| S | every `top-*` test without a `-q` suffix, among them `top-format-regs` (build S refuses Q8 staging), `top-bq3` and `top-rebase-cpl` |
+| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q`, `top-rebase-cpl-q` |
 | Q, Q8 and mixed tables | `top-q8-dims-q`, `top-q8-mixed-q`, `top-q8-format-commit-q`, `top-q8-split-q`, `top-q8-errors-q`, `top-q8-abort-q`, `top-q8-directed-q`, `top-q8-cancel-q`, `top-q8-rate-q`, `top-random-q8-q`, `top-order-q8-q`, `top-errors-q8-q`, `top-abort-q8-q`, `top-commits-q8-q`, `top-reset-outstanding-q8-q`, `top-traffic-q8-q` |
 
 The bfloat16 tests on build Q use the same seeds and stimulus as their build S
