@@ -50,10 +50,6 @@ COV_BENCHES := $(COV_BENCHES_S) $(COV_BENCHES_Q)
 COV_SKIP ?= top-q8-rate-q top-errors-q8-q top-order-q8-q top-abort-q8-q top-random-q8-q \
 	top-q8-errors-q top-q8-cancel-q top-random-1-q top-q8-format-commit-q top-q8-abort-q \
 	top-commit-between-bags-q top-q8-directed-q top-smoke-q
-# The Verilator run of top-traffic-q8-q fails its end check of ring 2's
-# completion index (see the README's known issues), and every point that it
-# reaches is reached without it
-COV_SKIP += top-traffic-q8-q
 
 # Every top-level test of the regression that runs the whole block, and the unit tests
 COV_TOP_TESTS = $(filter-out top-fp-steps top-ref-model top-bfm top-read-order top-verilator-smoke \

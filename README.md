@@ -274,13 +274,6 @@ changes no real layout.
   It also places each read in the current job where it can, so a next job
   whose first row has the same version and index as a row that the current
   job left unread could be reported as a fault that is not one.
-- `top-traffic-q8-q` passes in the simulator, but its Verilator build in the
-  coverage run fails at its end check: ring 2, which was rebased during the
-  run, shows completion index 0 while the memory model answered 6 of its
-  completion writes. The run's random start state, and so its traffic,
-  differ from the simulator's. Whether the engine or the check is wrong is
-  not yet known, so a fault in the completion index after a rebase is not
-  ruled out. The coverage run leaves the test out (`COV_SKIP`).
 - Coverage excludes a few function branches that end in `return`, which
   Verilator 5.052 never counts, two assertion bookkeeping branches, and the
   bf16 multiplier in build Q, which lists it but does not use it
