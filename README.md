@@ -95,8 +95,8 @@ test units that only build Q has. At the top level:
 
 | Build | Tests |
 | --- | --- |
-| S | every `top-*` test without a `-q` suffix, among them `top-format-regs` (build S refuses Q8 staging) and `top-bq3` |
-| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q` |
+| S | every `top-*` test without a `-q` suffix, among them `top-format-regs` (build S refuses Q8 staging), `top-bq3` and `top-rebase-cpl` |
+| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q`, `top-rebase-cpl-q` |
 | Q, Q8 and mixed tables | `top-q8-dims-q`, `top-q8-mixed-q`, `top-q8-format-commit-q`, `top-q8-split-q`, `top-q8-errors-q`, `top-q8-abort-q`, `top-q8-directed-q`, `top-q8-cancel-q`, `top-q8-rate-q`, `top-random-q8-q`, `top-order-q8-q`, `top-errors-q8-q`, `top-abort-q8-q`, `top-commits-q8-q`, `top-reset-outstanding-q8-q`, `top-traffic-q8-q` |
 
 The bfloat16 tests on build Q use the same seeds and stimulus as their build S
@@ -369,13 +369,6 @@ changes no real layout.
   the issue order. The scoreboard's count of reads per row beat still counts
   the rows of a poisoned bag as optional, so only the read order check
   requires them.
-- `top-traffic-q8-q` passes in the simulator, but its Verilator build in the
-  coverage run fails at its end check: ring 2, which was rebased during the
-  run, shows completion index 0 while the memory model answered 6 of its
-  completion writes. The run's random start state, and so its traffic,
-  differ from the simulator's. Whether the engine or the check is wrong is
-  not yet known, so a fault in the completion index after a rebase is not
-  ruled out. The coverage run leaves the test out (`COV_SKIP`).
 - Coverage excludes a few function branches that end in `return`, which
   Verilator 5.052 never counts, two assertion bookkeeping branches, and the
   bf16 multiplier in build Q, which lists it but does not use it
