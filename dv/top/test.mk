@@ -36,9 +36,9 @@ top-bfm:
 top-read-order:
 	$(call SIM_RUN,dv/top/read_order.f,tb_ion_read_order,1,$(TOP_OUT)/read-order,)
 
-# Tests of the whole block
+# Tests of the whole block, each from a random start of the design
 top-smoke:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,1,$(TOP_OUT)/smoke,+test=smoke +seed=1 +out=$(TOP_OUT)/smoke)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,1,$(TOP_OUT)/smoke,+test=smoke +seed=1 +out=$(TOP_OUT)/smoke,ion_top)
 
 top-random-1:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,11,$(TOP_OUT)/random-1,+test=random +seed=11 +out=$(TOP_OUT)/random-1,ion_top)
@@ -53,7 +53,7 @@ top-order:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,3,$(TOP_OUT)/order,+test=order +seed=3 +out=$(TOP_OUT)/order,ion_top)
 
 top-corners:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,7,$(TOP_OUT)/corners,+test=corners +seed=7 +out=$(TOP_OUT)/corners)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,7,$(TOP_OUT)/corners,+test=corners +seed=7 +out=$(TOP_OUT)/corners,ion_top)
 
 top-reset-outstanding:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,13,$(TOP_OUT)/reset-outstanding,+test=reset_outstanding +seed=13 +out=$(TOP_OUT)/reset-outstanding,ion_top)
@@ -62,7 +62,7 @@ top-reset-mid:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,17,$(TOP_OUT)/reset-mid,+test=reset_mid +seed=17 +out=$(TOP_OUT)/reset-mid,ion_top)
 
 top-commit-between-bags:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,19,$(TOP_OUT)/commit-between-bags,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,19,$(TOP_OUT)/commit-between-bags,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags,ion_top)
 
 top-commits:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,29,$(TOP_OUT)/commits,+test=commits +seed=29 +out=$(TOP_OUT)/commits,ion_top)
@@ -75,17 +75,17 @@ top-abort:
 
 # Utilization of 72 jobs, then of the same jobs with a commit every 2,000 cycles
 top-util:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,41,$(TOP_OUT)/util,+test=util +seed=41 +out=$(TOP_OUT)/util)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,41,$(TOP_OUT)/util,+test=util +seed=41 +out=$(TOP_OUT)/util,ion_top)
 
 top-cancel:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,43,$(TOP_OUT)/cancel,+test=cancel +seed=43 +out=$(TOP_OUT)/cancel)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,43,$(TOP_OUT)/cancel,+test=cancel +seed=43 +out=$(TOP_OUT)/cancel,ion_top)
 
 # Pause, drain, abort, reweight, rebase and resize of single rings under traffic
 top-ring-ops:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,47,$(TOP_OUT)/ring-ops,+test=ring_ops +seed=47 +out=$(TOP_OUT)/ring-ops,ion_top)
 
 top-invalid-behind-long:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,53,$(TOP_OUT)/invalid-behind-long,+test=invalid_behind_long +seed=53 +out=$(TOP_OUT)/invalid-behind-long)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,53,$(TOP_OUT)/invalid-behind-long,+test=invalid_behind_long +seed=53 +out=$(TOP_OUT)/invalid-behind-long,ion_top)
 
 top-abort-commit:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,59,$(TOP_OUT)/abort-commit,+test=abort_commit +seed=59 +out=$(TOP_OUT)/abort-commit,ion_top)
@@ -113,22 +113,22 @@ top-traffic-2:
 # Row data share of rings 0 to 6 beside a stream of small jobs on ring 7, left alone, then paused,
 # drained, rebased and resized over and over
 top-traffic-util:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,83,$(TOP_OUT)/traffic-util,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util,ion_top)
 
 # Short bags after bags of more than 4,096 rows
 top-long-bag-follow:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,97,$(TOP_OUT)/long-bag-follow,+test=long_bag_follow +seed=97 +out=$(TOP_OUT)/long-bag-follow)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,97,$(TOP_OUT)/long-bag-follow,+test=long_bag_follow +seed=97 +out=$(TOP_OUT)/long-bag-follow,ion_top)
 
 top-traffic-139:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,139,$(TOP_OUT)/traffic-139,+test=traffic +seed=139 +out=$(TOP_OUT)/traffic-139 $(TRAFFIC_ARGS),ion_top)
 
 # Index read errors inside bags of more than 4,096 rows
 top-long-bag-meta-err:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/long-bag-meta-err,+test=long_bag_meta_err +seed=89 +out=$(TOP_OUT)/long-bag-meta-err)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,89,$(TOP_OUT)/long-bag-meta-err,+test=long_bag_meta_err +seed=89 +out=$(TOP_OUT)/long-bag-meta-err,ion_top)
 
 # Metadata read errors after, across and among the weights of bags of more than 4,096 rows
 top-long-bag-meta-cases:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,101,$(TOP_OUT)/long-bag-meta-cases,+test=long_bag_meta_cases +seed=101 +out=$(TOP_OUT)/long-bag-meta-cases)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,101,$(TOP_OUT)/long-bag-meta-cases,+test=long_bag_meta_cases +seed=101 +out=$(TOP_OUT)/long-bag-meta-cases,ion_top)
 
 # Non-finite inputs, overflow and bfloat16 ties in every mode and format
 top-nonfinite:
@@ -148,7 +148,7 @@ top-reg-events:
 
 # Failed index and weight beats that no bag uses, after bad offsets and past the last bag
 top-meta-err-unused:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,103,$(TOP_OUT)/meta-err-unused,+test=meta_err_unused +seed=103 +out=$(TOP_OUT)/meta-err-unused)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,103,$(TOP_OUT)/meta-err-unused,+test=meta_err_unused +seed=103 +out=$(TOP_OUT)/meta-err-unused,ion_top)
 
 # Doorbells written during and after a drain, and during an abort of an idle ring
 top-drain-doorbell:
@@ -191,17 +191,17 @@ TOP_DUMP_RUNS_S_Q := format-regs:format_regs bq3:bq3 rebase-cpl:rebase_cpl
 
 # Format bit, capability bit and stride rules; in build S every Q8 staging write is refused
 top-format-regs:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,109,$(TOP_OUT)/format-regs,+test=format_regs +seed=109 +out=$(TOP_OUT)/format-regs)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,109,$(TOP_OUT)/format-regs,+test=format_regs +seed=109 +out=$(TOP_OUT)/format-regs,ion_top)
 
 top-format-regs-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,109,$(TOP_OUT)/format-regs-q,+test=format_regs +seed=109 +out=$(TOP_OUT)/format-regs-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,109,$(TOP_OUT)/format-regs-q,+test=format_regs +seed=109 +out=$(TOP_OUT)/format-regs-q,ion_top)
 
 # A 9-row bag at D = 64 whose rows 1 to 7 are out of range, which reaches the hazard wait
 top-bq3:
-	$(call SIM_RUN,$(TOP_FILES),tb_ion_top,113,$(TOP_OUT)/bq3,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3)
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,113,$(TOP_OUT)/bq3,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3,ion_top)
 
 top-bq3-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,113,$(TOP_OUT)/bq3-q,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,113,$(TOP_OUT)/bq3-q,+test=bq3 +seed=113 +out=$(TOP_OUT)/bq3-q,ion_top)
 
 # Rebase and resize writes to a disabled ring with a completion write outstanding, then an
 # accepted rebase that overtakes a read of the ring's completion index
@@ -213,19 +213,19 @@ top-rebase-cpl-q:
 
 # Bfloat16 tests of build S on build Q
 top-smoke-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,1,$(TOP_OUT)/smoke-q,+test=smoke +seed=1 +out=$(TOP_OUT)/smoke-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,1,$(TOP_OUT)/smoke-q,+test=smoke +seed=1 +out=$(TOP_OUT)/smoke-q,ion_top)
 
 top-random-1-q:
 	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,11,$(TOP_OUT)/random-1-q,+test=random +seed=11 +out=$(TOP_OUT)/random-1-q,ion_top)
 
 top-corners-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,7,$(TOP_OUT)/corners-q,+test=corners +seed=7 +out=$(TOP_OUT)/corners-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,7,$(TOP_OUT)/corners-q,+test=corners +seed=7 +out=$(TOP_OUT)/corners-q,ion_top)
 
 top-errors-q:
 	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,31,$(TOP_OUT)/errors-q,+test=errors +seed=31 +out=$(TOP_OUT)/errors-q,ion_top)
 
 top-commit-between-bags-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,19,$(TOP_OUT)/commit-between-bags-q,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,19,$(TOP_OUT)/commit-between-bags-q,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags-q,ion_top)
 
 # Q8 tables of every dimension from 64 to 256, in every mode and output format
 top-q8-dims-q:
@@ -237,7 +237,7 @@ top-q8-mixed-q:
 
 # Commits that turn a table from bfloat16 to Q8 and back, between jobs and between bags
 top-q8-format-commit-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,137,$(TOP_OUT)/q8-format-commit-q,+test=q8_format_commit +seed=137 +out=$(TOP_OUT)/q8-format-commit-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,137,$(TOP_OUT)/q8-format-commit-q,+test=q8_format_commit +seed=137 +out=$(TOP_OUT)/q8-format-commit-q,ion_top)
 
 # Q8 rows split at 4 KB, returned out of order, with SLVERR or DECERR on either part
 top-q8-split-q:
@@ -245,7 +245,7 @@ top-q8-split-q:
 
 # Bad indices, empty bags, bags of more than 4,096 rows and read errors on Q8 tables
 top-q8-errors-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,149,$(TOP_OUT)/q8-errors-q,+test=q8_errors +seed=149 +out=$(TOP_OUT)/q8-errors-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,149,$(TOP_OUT)/q8-errors-q,+test=q8_errors +seed=149 +out=$(TOP_OUT)/q8-errors-q,ion_top)
 
 # Aborts of a ring streaming Q8 rows, three of them between the two reads of a split row
 top-q8-abort-q:
@@ -253,16 +253,16 @@ top-q8-abort-q:
 
 # Directed Q8 rows: the weighted pair of the build Q review and cases like it
 top-q8-directed-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,157,$(TOP_OUT)/q8-directed-q,+test=q8_directed +seed=157 +out=$(TOP_OUT)/q8-directed-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,157,$(TOP_OUT)/q8-directed-q,+test=q8_directed +seed=157 +out=$(TOP_OUT)/q8-directed-q,ion_top)
 
 # Q8 bags built to cancel, for the error bound
 top-q8-cancel-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,163,$(TOP_OUT)/q8-cancel-q,+test=q8_cancel +seed=163 +out=$(TOP_OUT)/q8-cancel-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,163,$(TOP_OUT)/q8-cancel-q,+test=q8_cancel +seed=163 +out=$(TOP_OUT)/q8-cancel-q,ion_top)
 
 # Share of cycles in which the accumulator takes a group, Q8 tables of 64, 80, 128 and 256
 # dimensions; the test states the figure against 85% and does not fail on it
 top-q8-rate-q:
-	$(call SIM_RUN,$(TOP_FILES_Q),tb_ion_top,167,$(TOP_OUT)/q8-rate-q,+test=q8_rate +seed=167 +out=$(TOP_OUT)/q8-rate-q)
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,167,$(TOP_OUT)/q8-rate-q,+test=q8_rate +seed=167 +out=$(TOP_OUT)/q8-rate-q,ion_top)
 
 # Tests of build S on a mix of Q8 and bfloat16 tables
 top-random-q8-q:
