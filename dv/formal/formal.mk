@@ -10,7 +10,9 @@ FORMAL_PROOFS ?= \
 	ion_ctrl_fetch-progress ion_ctrl_fetch-once ion_ctrl_admit \
 	ion_memport-page ion_memport-completion \
 	ion_pq_topk_list-cells4 ion_pq_topk_list-cells8 ion_pq_topk_list-reach \
-	ion_pq_topk-order ion_pq_topk-filter ion_pq_topk-reach
+	ion_pq_topk-order ion_pq_topk-filter ion_pq_topk-reach \
+	ion_pq_reader_release-order ion_pq_reader_release-data ion_pq_reader_release-reserve \
+	ion_pq_reader_release-progress ion_pq_reader_release-reach
 
 # The induction of the read tracker's return rules takes about 5 minutes, so it
 # runs only on request:
