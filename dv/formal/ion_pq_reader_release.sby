@@ -13,7 +13,7 @@ mode bmc
 order: depth 9
 data: depth 7
 reserve: depth 6
-progress: depth 11
+progress: depth 10
 reach: mode cover
 reach: depth 10
 

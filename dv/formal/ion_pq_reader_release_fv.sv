@@ -21,8 +21,11 @@ module ion_pq_reader_release_fv
     input logic       [   LenWidth-1:0]           watch_beat
 );
 
-  // Release bound once the watched unit heads the queue and may go
-  localparam int unsigned ProgressBound = 3;
+  // Release bounds once the watched unit heads the queue and may go: an end
+  // token waits for the queue read-ahead, a beat has its entry read while
+  // it comes back
+  localparam int unsigned TokenBound = 3;
+  localparam int unsigned BeatBound = 2;
 
   typedef logic [15:0] seq_t;
   typedef logic [TagWidth-1:0] tag_t;
@@ -412,7 +415,7 @@ module ion_pq_reader_release_fv
 `ifdef ION_FV_PROGRESS
       // Once the watched unit heads the queue, has arrived, and the builder,
       // the LUT interlock and the credits let it go, it leaves within the bound
-      assert (watch_wait_q < 4'(ProgressBound));
+      assert (watch_wait_q < 4'(watch_token_q ? TokenBound : BeatBound));
 `endif
     end
   end
@@ -439,7 +442,8 @@ module ion_pq_reader_release_fv
       cover (watch_release && release_beat && watch_addr_q < buf_addr_t'(watch_beat_q));
       cover (watch_release && release_token);
       cover (watch_release && u_dut.go_bubble);
-      cover (watch_wait_q == 4'(ProgressBound - 1));
+      cover (watch_token_q && watch_wait_q == 4'(TokenBound - 1));
+      cover (!watch_token_q && watch_wait_q == 4'(BeatBound - 1));
     end
   end
 `endif
