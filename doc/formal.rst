@@ -3,7 +3,9 @@ Formal proofs
 
 SymbiYosys proves the ordering, ownership and progress rules of the read
 tracker, the version manager, the control unit, the memory port and the
-shared FIFO of Ionia-EMB on their RTL at reduced sizes. Each proof is a wrapper in
+shared FIFO of Ionia-EMB on their RTL at reduced sizes. The PQ retrieval
+engine's sorted list, top-k unit and reader data buffer are proved the same
+way, as the section `PQ retrieval engine`_ describes. Each proof is a wrapper in
 ``dv/formal`` that instantiates one unit with a reduced value of the
 configuration struct ``ion_cfg_t``, drives its inputs by the rules of the
 units around it, keeps the shadow state that a property needs, and states
@@ -44,8 +46,10 @@ Three modes are used:
   cycles and proves nothing beyond it.
 
 Every proof starts from reset, with ``rst_n`` low in the first cycle and high
-after it. A run of ``make formal`` took 6 min 48 s with two proofs at a
-time on the 8-core build machine.
+after it, except the PQ reader's, which start from any idle state. A run of
+the gather engine's proofs with ``make formal`` took 6 min 48 s with two
+proofs at a time on the 8-core build machine. The PQ engine's proofs are
+timed in their own section.
 
 Results
 -------
@@ -479,3 +483,384 @@ Limits
 - The version manager events proof leaves out the wrap of generations, which
   the specification makes a host rule.
 - The fetch progress bound counts turns, not cycles.
+
+PQ retrieval engine
+-------------------
+
+The PQ engine's proofs use the same wrappers, modes and pass rule. Most of
+its sizes are constants of ``ion_pq_pkg`` and ``ion_pq_reader_pkg`` rather
+than fields of ``ion_pq_cfg_t``, and that decides how far each unit can be
+reduced:
+
+- The sorted list ``ion_pq_topk_list`` takes its cell count and order width
+  as parameters, so it is proved with 4 and 8 cells.
+- ``ion_pq_topk`` requires the package's 256 list cells, so its proof keeps
+  the unit's own logic whole with candidate queues of 2 entries
+  (``queue_depth``) and replaces the list by a stand-in whose outputs are
+  free.
+- ``ion_pq_reader_release`` has no parameter, so it is proved at its full
+  sizes (128 tags on 8 IDs, 512 buffer beats, 128 queue entries), and only
+  up to a depth.
+
+Run the PQ proofs alone with::
+
+    make formal FORMAL_PROOFS="ion_pq_topk_list-cells4 ion_pq_topk_list-cells8 ion_pq_topk_list-reach ion_pq_topk-order ion_pq_topk-filter ion_pq_topk-reach ion_pq_reader_release-order ion_pq_reader_release-data ion_pq_reader_release-reserve ion_pq_reader_release-progress ion_pq_reader_release-reach"
+
+That run took 2 min 54 s with two proofs at a time on the 8-core build
+machine, and every proof passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Sizes
+     - Mode
+     - Depth
+     - Result
+   * - ``ion_pq_topk_list-cells4``
+     - ``ion_pq_topk_list``
+     - 4 cells, 4-bit order keys
+     - k-induction
+     - 3, unbounded
+     - pass, 3 s
+   * - ``ion_pq_topk_list-cells8``
+     - ``ion_pq_topk_list``
+     - 8 cells, 5-bit order keys
+     - k-induction
+     - 3, unbounded
+     - pass, 8 s
+   * - ``ion_pq_topk_list-reach``
+     - ``ion_pq_topk_list``
+     - 4 cells
+     - cover
+     - 24 cycles
+     - every cover reached
+   * - ``ion_pq_topk-order``
+     - ``ion_pq_topk``
+     - queues of 2 entries, list cut out
+     - k-induction
+     - 4, unbounded
+     - pass, 22 s
+   * - ``ion_pq_topk-filter``
+     - ``ion_pq_topk``
+     - as above
+     - k-induction
+     - 4, unbounded
+     - pass, 39 s
+   * - ``ion_pq_topk-reach``
+     - ``ion_pq_topk``
+     - as above
+     - cover
+     - 20 cycles
+     - every cover reached
+   * - ``ion_pq_reader_release-order``
+     - ``ion_pq_reader_release``
+     - full sizes
+     - BMC
+     - 9 cycles
+     - pass, 43 s
+   * - ``ion_pq_reader_release-data``
+     - ``ion_pq_reader_release``
+     - full sizes
+     - BMC
+     - 7 cycles
+     - pass, 22 s
+   * - ``ion_pq_reader_release-reserve``
+     - ``ion_pq_reader_release``
+     - full sizes
+     - BMC
+     - 6 cycles
+     - pass, 36 s
+   * - ``ion_pq_reader_release-progress``
+     - ``ion_pq_reader_release``
+     - full sizes
+     - BMC
+     - 10 cycles
+     - pass, 69 s
+   * - ``ion_pq_reader_release-reach``
+     - ``ion_pq_reader_release``
+     - full sizes
+     - cover
+     - 10 cycles
+     - every cover reached
+
+Sorted list
+~~~~~~~~~~~
+
+The wrapper ``ion_pq_topk_list_fv`` drives the list as ``ion_pq_topk`` does,
+and these rules are the list's assumptions:
+
+- clear and shift never come in one cycle, and k is 1 to the cell count;
+- k holds from a job's first insertion to its clear;
+- a drain step (shift) comes only when no insertion came in the last k
+  cycles, and a job drains at most min(k, inserted) entries;
+- nothing is inserted from a job's first drain step to its clear;
+- order keys are distinct within a job, which the proof needs only for the
+  watched key.
+
+The solver picks one order key during reset. Since the last clear, the
+wrapper counts the insertions, the insertions whose key ranks ahead of the
+watched one, and the drain steps, and it records the payload that came with
+the watched key. Because the key is arbitrary, a check about it holds for
+every entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Simulation form
+   * - Valid entries form a prefix of the chain in rank order, and a cell
+       passes on only what ranks after its own entry.
+     - ``ion_pq_topk_list_sorted``, ``ion_pq_topk_cell_pass_worse``
+   * - Before the drain, once no insertion came for k cycles, cell i of the
+       first k is valid exactly when i is below the insertions, and the
+       watched key sits in
+       the cell of its rank with its own payload, or in no cell of the first
+       k when k or more keys of the job rank ahead of it. So the first k
+       cells hold the job's best min(k, inserted) entries in order, none lost
+       or held twice.
+     - ``ion_pq_topk_list_best``, against a sorted reference of the job's
+       entries kept beside the list
+   * - Every drain step takes the best entry left, the watched one exactly at
+       its rank and with its own payload, and never takes it twice.
+     - ``ion_pq_topk_list_drain_best``
+   * - A clear empties every cell and every entry in flight.
+     - ``ion_pq_topk_cell_clear``
+   * - From two cycles after a clear until the drain, a valid threshold has k
+       entries of the job at or ahead of it: if it ranks ahead of the watched
+       key, k inserted keys rank ahead of that key, and if it is the watched
+       key, k - 1 do.
+     - ``ion_pq_topk_list_worst``, ``ion_pq_topk_list_threshold``
+
+For the induction step the wrapper states what the chain holds at every
+cycle: the entries and the entries in flight are what was inserted, less
+what left the last cell once every cell held a better entry; an entry in the
+pass register of cell i left cell 0 i + 1 cycles ago; during a drain no
+entry is in flight and the entries still to leave are the next best of the
+job; and the threshold registers hold the k-th cell of the cycle before.
+
+Top-k unit
+~~~~~~~~~~
+
+``dv/formal/ion_pq_topk_list_free.sv`` stands in for the list in this proof.
+Its outputs are free inputs of the wrapper ``ion_pq_topk_fv``, so the head
+and the threshold take any value in every cycle. The ``filter`` task assumes
+of them only the list's threshold property above, restated over the
+insertions that the unit makes. The ``order`` task assumes nothing about
+them.
+
+The wrapper sends jobs in slot order, one beat or end token a cycle, reuses
+a slot only after its done was taken, gives every beat and token of a job
+the job's k, and sends a beat only with a reader credit for each live item
+slot. Order keys are distinct within a job. The solver picks one order key
+during reset and one candidate that carries it, when the filter sees it, and
+the wrapper follows that candidate into its queue and counts the entries
+ahead of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``order``
+     - The list gets what its proof assumes (the rules above). Every
+       insertion is of the job that owns the list, and the owner changes only
+       at the clear that ends the drain or discard, so a later job's
+       candidates wait in the queues. The watched candidate leaves its queue
+       once, with its own key and job, into a list that its job owns or that
+       is free, and is inserted before its job's clear. The done count is
+       min(k, inserted) for an ok token and 0 otherwise, and the drain sends
+       that many results in rank order. Credits are accounted, and no queue
+       or token entry is pushed while full.
+     - ``ion_pq_topk_drain_quiet``, ``ion_pq_topk_insert_fill``,
+       ``ion_pq_topk_k_held``, ``ion_pq_topk_one_job``,
+       ``ion_pq_topk_job_inserted``, ``ion_pq_topk_job_count``,
+       ``ion_pq_topk_done_count``, ``ion_pq_topk_result_order``,
+       ``ion_pq_topk_credits_accounted``, ``ion_pq_topk_queue_room``,
+       ``ion_pq_topk_token_room``
+   * - ``filter``
+     - A valid candidate is filtered out only while its own job owns the
+       list, and only once k inserted entries of that job rank ahead of it,
+       so the filter never drops one of the job's best k.
+     - ``ion_pq_topk_threshold_owner`` with the list's
+       ``ion_pq_topk_list_threshold``, and the top-k testbench's ranking
+       model
+
+The induction step rests on a map of the unit's queues: every queue entry
+belongs to the job of the first queued end token whose mark is past it, the
+tokens run in slot order from the oldest job, the owner of the list is the
+oldest job, the watched key is held at most once per job, and the drain,
+result and done registers agree with the insertions counted.
+
+Reader data buffer
+~~~~~~~~~~~~~~~~~~
+
+The wrapper ``ion_pq_reader_release_fv`` plays the issuer and the memory. It
+pushes bursts of 1 to 16 beats only when ``free_beats``, ``tag_free`` and
+``entry_free`` allow, end tokens whenever an entry is free, and any tag
+fields. Memory returns each ID's bursts in order, beat by beat, with any
+data and response code and any gap, and any ID first. ``lut_done`` comes
+only while a codebook's last beat waits for it, credits come back only for
+the live item slots of code beats sent, and the shapes, the job status,
+``lut_in_ready`` and the credit returns are otherwise free.
+
+A run starts from any idle state rather than from reset: nothing reserved,
+issued or queued, each ID's lane at the next tag that will use it, and every
+pointer, the tag table, the buffer and the queue holding anything. Reset is
+one such state, so a run also covers the wrap of every pointer, with stale
+data in the buffer. The solver picks one unit when it is pushed, a beat of a
+burst or an end token, and the wrapper counts the units pushed ahead of it
+and records its data when memory returns it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Simulation form
+   * - ``order``
+     - The release at which no unit is left ahead of the watched one is that
+       unit, with its own slot, kind, job, beat and burst length, and no
+       earlier release frees its slot. So units leave in issue order, each
+       once, whatever order the IDs return in.
+     - ``ion_pq_reader_release_order``, ``ion_pq_reader_release_one``, and
+       the reader testbench's check of every released beat
+   * - ``data``
+     - A beat leaves only after memory returned it, lands in the slot
+       reserved for it, and leaves with the data that memory returned and
+       the tag of its own burst.
+     - ``ion_pq_reader_release_arrived``, and the reader testbench's check
+       of every released beat's data and tag
+   * - ``reserve``
+     - The free slot and tag counts equal the sizes less what is reserved, so
+       neither is over-reserved, no slot is freed that was not reserved, and
+       a returning beat lands in a reserved slot that holds no beat.
+     - ``ion_pq_reader_release_beats_accounted``,
+       ``ion_pq_reader_release_tags_accounted``,
+       ``ion_pq_reader_release_beats_free``,
+       ``ion_pq_reader_release_r_reserved``,
+       ``ion_pq_reader_release_r_unwritten``
+   * - ``progress``
+     - Once the watched unit heads the issue order, the builder is ready,
+       the LUT interlock is clear and every candidate queue has a credit, a
+       beat that memory has returned leaves within 2 cycles and an end token
+       within 3.
+     - ``ion_pq_reader_release_progress`` (the oldest read's beat in the
+       buffer leaves within 8 cycles while the same conditions hold),
+       ``ion_pq_reader_release_head_progress``
+   * - ``reach``
+     - Covers that the depths release a beat that came back after a later
+       burst's beat, a beat of a burst that wraps past the buffer's last
+       slot, an end token, a beat of a failed job as a bubble, and a beat and
+       a token that wait the whole of their bound.
+     - none
+
+The depths are those that finish within the time budget: each further cycle
+of depth costs three to five times as long. In 9 cycles a burst is pushed,
+returned out of order behind a later burst and released, but the buffer
+never fills. An unbounded form needs a map of every tag, slot and queue entry
+like the read tracker's ``return_induction``. At the full sizes such a map
+did not give a result within 15 minutes, and the sizes cannot be reduced
+until the reader takes them as parameters.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run on a copy of the RTL with one line changed, to show that
+it fails. These are deliberate test bugs and never enter the sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Old text
+     - New text
+     - Proof
+     - Result
+   * - ``ion_pq_topk_cell.sv``
+     - ``pass_valid_q <= in_valid && (!better || entry_valid_q);``
+     - ``pass_valid_q <= in_valid && !better;``
+     - ``ion_pq_topk_list-cells4``
+     - induction fails, and as BMC the settled list check fails in 5 cycles
+   * - ``ion_pq_topk_cell.sv``
+     - ``(in_order < entry_order_q)``
+     - ``(in_order > entry_order_q)``
+     - ``ion_pq_topk_list-cells4``
+     - induction fails, and as BMC the order check fails in 4 cycles
+   * - ``ion_pq_topk_list.sv``
+     - ``(32'(k) == index + 1)``
+     - ``(32'(k) == index + 2)``
+     - ``ion_pq_topk_list-cells4``
+     - induction fails, and as BMC the threshold check fails in 4 cycles
+   * - ``ion_pq_topk.sv``
+     - ``(popped_q[queue] == token_head.mark[queue])``
+     - ``(popped_q[queue] == token_head.mark[queue] + mark_t'(1))``
+     - ``ion_pq_topk-order``
+     - induction fails, and as BMC a later job's candidate enters the list
+       in 6 cycles
+   * - ``ion_pq_topk.sv``
+     - ``threshold_slot_q <= owner_slot_q;``
+     - ``threshold_slot_q <= '0;``
+     - ``ion_pq_topk-filter``
+     - induction fails, and as BMC a candidate is filtered against another
+       job's list in 10 cycles
+   * - ``ion_pq_topk.sv``
+     - ``since_q >= token_head.tok.shape.k``
+     - ``since_q >= 9'd1``
+     - ``ion_pq_topk-order``
+     - induction fails, and as BMC the list drains before it settles in 7
+       cycles
+   * - ``ion_pq_topk.sv``
+     - ``job_count = (inserted_q < token_head.tok.shape.k) ? inserted_q : token_head.tok.shape.k``
+     - ``job_count = inserted_q``
+     - ``ion_pq_topk-order``
+     - induction fails, and as BMC the drain takes more than k entries in 9
+       cycles
+   * - ``ion_pq_reader_release.sv``
+     - ``head_pop = go_token || (free_slot && burst_end);``
+     - ``head_pop = go_token || free_slot;``
+     - ``ion_pq_reader_release-order``
+     - a beat leaves with another burst's tag, in 5 cycles
+   * - ``ion_pq_reader_release.sv``
+     - ``arrived_q <= (free_slot ? written_q[read_next_q] : written_q[read_addr_q])``
+     - ``arrived_q <= (written_q[read_addr_q])``
+     - ``ion_pq_reader_release-data``
+     - a beat leaves before it arrived, in 5 cycles
+   * - ``ion_pq_reader_release.sv``
+     - ``+ beat_count_t'(free_slot);``
+     - ``+ beat_count_t'(free_slot) + beat_count_t'(go_token);``
+     - ``ion_pq_reader_release-reserve``
+     - the free slot count drifts from the reservations, in 5 cycles
+   * - ``ion_pq_reader_release.sv``
+     - ``|| (write_valid_q && write_addr_q == next_read_addr);``
+     - ``;``
+     - ``ion_pq_reader_release-progress``
+     - a returned beat waits 2 cycles, in 5 cycles
+
+For an induction proof, the BMC run uses the same wrapper without its
+induction helpers (``ION_FV_INVARIANTS``), so the check that fails is one of
+the properties in the tables above.
+
+Limits of the PQ proofs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- The list is proved at 4 and 8 cells with keys of 4 and 5 bits, and the
+  unit uses 256 cells of 62-bit keys. Its cells are alike and each compares
+  only with its neighbour, but the full size is not proved.
+- Keys are assumed distinct within a job. The specification makes them so,
+  and ties between keys are not proved.
+- The top-k proof cuts the list out and assumes of it only its threshold
+  property, proved at 4 and 8 cells. That the drained results are the list's
+  head entries with their scores rebuilt is checked only in simulation, by
+  the top-k testbench.
+- The top-k proof runs with candidate queues of 2 entries, where the unit has
+  32.
+- The reader proofs are bounded at 6 to 10 cycles from an idle state, and no
+  run fills the buffer or holds more than a few reads. The order, arrival and
+  reservation rules over long runs, a full buffer and every tag in use rest
+  on the unit's concurrent assertions and the reader testbench.
+- The issuer ``ion_pq_reader_issue`` is not part of the proof. The wrapper
+  assumes its rule that a burst is pushed only when every beat has a slot,
+  which its own assertion ``ion_pq_reader_issue_room`` checks in simulation.
