@@ -81,11 +81,11 @@ It runs, in this order:
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on build S, on build Q and on the PQ retrieval engine |
-| `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump; the PQ retrieval engine's unit tests are among them |
+| `make test` | every unit and top-level test of both blocks, directed and random on fixed seeds, with assertions on, every top-level test from a random start state of the design, then the NumPy replays and the error-bound check of every top-level dump |
 | `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds and on the PQ retrieval engine |
-| `make formal` | SymbiYosys proofs of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port at reduced sizes |
+| `make formal` | SymbiYosys proofs at reduced sizes of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port, and of the PQ retrieval engine's top-k list and its reader's release order |
 | `make coverage` | every test of the gather engine in `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
-| `make mutants` | the gather engine's three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic, then the PQ retrieval engine's table without the rows that wait for its top-level tests |
+| `make mutants` | the gather engine's three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic, then the PQ retrieval engine's table |
 
 Tests run on the build that they name. Every unit test without a `-q`
 suffix runs on build S, and `test-ctrl-q`, `test-vermgr-q`, `test-stream-q`,
@@ -125,6 +125,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 | `rtl/` | the RTL, with `ion_s.f` listing build S, `ion_q.f` listing build Q, whose top `ion_top_q` sets the configuration, and `ion_pq.f` listing the PQ retrieval engine |
 | `rtl/lib/` | shared leaves: binary32 adder, bf16 and binary32 by bf16 multipliers, the package of their operand functions, FIFO, RAM wrapper |
 | `dv/unit/` | unit testbenches |
+| `dv/pq/` | the PQ retrieval engine's top-level testbench, reference model and NumPy replay |
 | `dv/top/` | the class-based top-level testbench and its cover points |
 | `dv/model/` | the transaction-level reference model, its binary32 steps in C, and the register-file models |
 | `dv/py/` | the NumPy replay and the error-bound check |
@@ -183,7 +184,9 @@ synthesizes the block. `make coverage` and `make pnr` do not take it yet.
 ## Measured results
 
 Each figure below was measured by the make target named with it, on an
-8-core machine, on the current sources.
+8-core machine. The rows that name `make pnr` come from the layout runs that
+the Layout section below describes, on earlier sources. Every other row was
+measured on the current sources.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
