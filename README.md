@@ -83,7 +83,7 @@ It runs, in this order:
 | `make lint` | Verilator `-Wall` and slang on build S and on build Q |
 | `make test` | every unit and top-level test, directed and random on fixed seeds, with assertions on, then the NumPy replay and the error-bound check of every top-level dump |
 | `make elab` | the synthesis front end's check for latches, combinational loops and undriven or multiply driven nets, on both builds |
-| `make formal` | SymbiYosys proofs of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port at reduced sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, read tracker (build S and build Q), version manager, fetch, admission and memory port at reduced sizes, and of the PQ engine's sorted list, top-k unit and reader data buffer |
 | `make coverage` | every test of `make test` again in Verilator builds that count line, branch and cover-point coverage, against the test plan's targets, for each build on its own data |
 | `make mutants` | the three mutant tables (deliberate one-line bugs, applied to copies) against the unit tests, the third over the build Q logic |
 
@@ -153,7 +153,7 @@ Each figure below was measured by the make target named with it, on an
 | Bit-exact agreement of the design with the reference model and with the independent NumPy replay | every element | every element | `make test` (top-level tests, `py-replay-*`) |
 | Binary32 adder and bf16 multiplier against Berkeley SoftFloat | 404,794 vectors, no mismatch | no mismatch | `make test` (`fp32_add`) |
 | Merge cycles per beat of a bag of n rows, steady state, n = 1 to 8 | 1.00, 2.00, 3.00, 4.00, 4.96, 6.00, 7.00, 8.00 | min(n, 8) | `make test` (`test-accmerge`) |
-| Formal proofs at reduced sizes | 22 of 22 pass, 15 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles, build Q's Q8 arrival, data and progress proofs bounded at 14, 14 and 17 cycles, and one cover task | all pass | `make formal` |
+| Formal proofs at reduced sizes | 33 of 33 pass in 6 min 0 s, 19 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles, build Q's Q8 arrival, data and progress proofs bounded at 14, 14 and 17 cycles, the PQ reader's order, data, reservation and progress proofs bounded at 9, 7, 6 and 10 cycles from any idle state at full size, and four cover tasks | all pass | `make formal` |
 | Line and branch coverage of `rtl/` in build S, on the data of the build S runs | 100.0% of lines, 99.4% of branches | 90%, 90% | `make coverage` |
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
@@ -259,6 +259,12 @@ changes no real layout.
   completion proof allows 4 write bursts in flight where the port accepts 32.
   In build Q the release order of Q8 rows and the slot of each beat are proved
   by induction, but arrival, data and progress only to 14, 14 and 17 cycles.
+- The PQ reader's data buffer is proved only to 6 to 10 cycles, at its full
+  sizes, because its tags, slots and queue entries are package constants and
+  cannot be reduced. No proof run fills the buffer. The PQ sorted list is
+  proved at 4 and 8 cells with distinct keys, and the top-k unit with queues
+  of 2 entries and the list cut out. Formal proofs, section Limits of the PQ
+  proofs, lists what each proof leaves out.
 - In the traffic test, a job whose outcome fits two versions and that issued no
   row read has no version to compare (16 of 24 such jobs on seed 73), and the
   read order check shows that each job read an allowed version no older than
