@@ -546,8 +546,8 @@ machine, and every proof passed.
      - ``ion_pq_topk``
      - as above
      - k-induction
-     - 4, unbounded
-     - pass, 39 s
+     - 6, unbounded
+     - pass, 34 s
    * - ``ion_pq_topk-reach``
      - ``ion_pq_topk``
      - as above

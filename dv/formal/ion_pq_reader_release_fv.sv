@@ -332,6 +332,7 @@ module ion_pq_reader_release_fv
       assume (u_dut.free_entries_q == EntryCountWidth'(Entries));
       assume (u_dut.alloc_addr_q == u_dut.read_addr_q);
       assume (u_dut.read_next_q == u_dut.read_addr_q + buf_addr_t'(1));
+      assume (u_dut.buffer_read_addr_q == u_dut.read_addr_q);
       assume (u_dut.read_beat_q == '0 && !u_dut.arrived_q && u_dut.written_q == '0);
       assume (u_dut.entry_write_q == u_dut.entry_read_q && !u_dut.entry_data_valid_q);
       assume (u_dut.u_prefetch.fill == '0

@@ -7,7 +7,7 @@ reach
 order: mode prove
 order: depth 4
 filter: mode prove
-filter: depth 4
+filter: depth 6
 reach: mode cover
 reach: depth 20
 
