@@ -190,7 +190,7 @@ measured on the current sources.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests of both builds of the gather engine, directed and random, assertions on, with the replay and bound check of every dump | 155 passed, 0 failed | all pass | `make test` |
+| Unit and top-level tests of both builds of the gather engine and of the PQ retrieval engine, directed and random, assertions on, with the replay and bound check of every dump | 199 passed, 0 failed (127 tests, 72 replays and checks) | all pass | `make test` |
 | Row data share of read-channel cycles, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles, 72 jobs | 96.87% (134,631 row-data cycles of 138,980) | at least 85% | `make test` (`top-util`) |
 | The same stimulus and memory seed with a commit every 2,000 cycles | 96.51% (134,631 of 139,499), 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util`) |
 | Row data share of rings 0 to 6, 63 jobs, while ring 7 runs a steady stream of small jobs and is left alone, then paused, drained, rebased and resized over and over, same stimulus and memory seed | 94.29% and 94.84% over beats 13,832 to 124,488 of 138,320, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util`) |
@@ -204,8 +204,10 @@ measured on the current sources.
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
 | Mutants of the gather engine killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
-| PQ retrieval engine unit tests: reader with the memory port, LUT builder with the scanner, top-k, directed and random, assertions on | 8 passed, 0 failed | all pass | `make test` (`test-pq-*`) |
-| Mutants of the PQ retrieval engine killed by its unit tests | 22 of 22 run rows killed, 10 by the reader's test, 5 by the LUT builder's and 7 by the top-k unit's; the 8 rows of the control and output units are not run yet | all but at most two | `make mutants` (the PQ table's run) |
+| PQ retrieval engine tests: unit tests of the reader with the memory port, the LUT builder with the scanner and the top-k unit, and 14 tests of the whole block, each from a random start state (smoke also from the simulator's own), bit-exact against the reference model and replayed in NumPy | every test and replay passes; the 14 tests of the whole block make 336,401 checks with 0 errors | all pass | `make test` (`test-pq-*`, `pq-*`, `py-pq-*`) |
+| PQ retrieval engine: share of read-channel cycles that carry code beats during a job's scan, 65,536 items in 8 segments, k = 100, codes at random, latency 150 to 300 cycles with backpressure | 91.1% at M = 8, 93.0% at M = 16, 94.0% at M = 32 | at least 85% each | `make test` (`pq-rate`) |
+| PQ retrieval engine: share of read-channel cycles that carry data beats over 32 back-to-back jobs of 4,096 items at D = 128 (query, codebook and codes counted) | 91.6% | none stated | `make test` (`pq-rate`) |
+| Mutants of the PQ retrieval engine killed | 29 of 30 killed, the rows of the control and output units by `pq-random`, the others by the unit tests; p029 survives and is waived as equivalent (see the known issues) | all but at most two | `make mutants` (the PQ table's run) |
 | Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 77.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -23.1 ps over 12 endpoints, all in the version manager's drop pick, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
 | Cells, flops, register-file tiles and area of build S after synthesis | 555,227 cells, 108,458 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,714 µm² | | `make synth` |
 | Synthesis of build Q at full size, same corner and constraints | met with 70.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -56.3 ps over 3 endpoints, all in the streamer's offsets check, none of them in the arithmetic, whose thinnest margin is 89.7 ps (see the known issues); 711,779 cells, 142,381 flops, the same 66 tiles as build S, 114,624 µm², storage as planned | met | `make synth BUILD_CFG=q` |
@@ -312,19 +314,20 @@ changes no real layout.
   ideal clocks ranged from -168.9 ps to -18.3 ps and build Q's from
   -224.5 ps to 15.0 ps (no endpoint below zero), each time on paths other
   than those fixed before them.
-- `make pnr`, the equivalence proofs of its netlists, the gate-level runs and
-  `make coverage` have not been run since the adder and multiplier changes
-  above, nor since the timing changes of the control, streamer, read
-  tracker, version manager and dequantizer. The layout table, the rows of the
-  results that name `make pnr`, and the coverage figures are from the sources
-  before them. Nor were the whole of `make test`, `make formal` and
-  `make mutants` run after the timing changes, only each changed unit's
-  tests, proofs and mutant rows and a set of top-level tests. The adder and
-  the multiplier were compared with their previous RTL by a bounded SAT miter
-  in Yosys over every input once the pipeline had filled, outside the
-  project's targets, besides the vector and unit tests. So were the three
-  leaves before and after they took their operand functions from the
-  package.
+- `make pnr`, the equivalence proofs of its netlists and the gate-level runs
+  have not been run on the current sources, nor since the adder, multiplier
+  and timing changes above. The layout table and the rows of the results that
+  name `make pnr` are from the sources before them. A run of both builds on
+  the RTL before the last six of the timing changes was started twice: the
+  first ran out of disk space after the build S block had been laid out
+  with the tile hold margin and passed its report (WC
+  setup 79.8 ps, hold 26.8 ps, BC setup 625.4 ps, hold 6.5 ps, every net
+  routed, no router DRC violation) and before its proof, and the second was
+  stopped to leave the machine to the regression. The adder and the
+  multiplier were compared with their previous RTL by a bounded SAT miter in
+  Yosys over every input once the pipeline had filled, outside the project's
+  targets, besides the vector and unit tests. So were the three leaves before
+  and after they took their operand functions from the package.
 - `make pnr` of both builds has not been run in full since the tile hold
   margin was added. Before it, `ion_merge` laid out alone was 2.0 ps short of
   hold at BC, on the path from a final adder's sum register through one
@@ -433,3 +436,10 @@ changes no real layout.
 - The PQ mutant table's p029 (the control unit's abort limit left unreset at
   a rebase) survives `pq-random` and is waived as equivalent, with its reason
   in `dv/mutants/waivers_pq.tsv`. No formal or eqy proof backs the waiver.
+- `make coverage` measures the gather engine only. The PQ retrieval engine's
+  line and branch coverage is not measured, and its test plan's cover points
+  are not counted.
+- A clean-checkout `.ci/run` takes about CI_MINUTES minutes on 8 cores, well
+  over the half hour aimed at, because every gather engine test runs once in
+  the simulator for `make test` and again in Verilator for `make coverage`.
+  Merging those runs is not done yet.
