@@ -199,11 +199,11 @@ measured on the current sources.
 | Bit-exact agreement of the design with the reference model and with the independent NumPy replay | every element | every element | `make test` (top-level tests, `py-replay-*`) |
 | Binary32 adder and bf16 multiplier against Berkeley SoftFloat | 404,794 vectors, no mismatch | no mismatch | `make test` (`fp32_add`) |
 | Merge cycles per beat of a bag of n rows, steady state, n = 1 to 8 | 1.00, 2.00, 3.00, 4.00, 4.96, 6.00, 7.00, 8.00 | min(n, 8) | `make test` (`test-accmerge`) |
-| Formal proofs at reduced sizes | 33 of 33 pass in 6 min 0 s, 19 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles, build Q's Q8 arrival, data and progress proofs bounded at 14, 14 and 17 cycles, the PQ reader's order, data, reservation and progress proofs bounded at 9, 7, 6 and 10 cycles from any idle state at full size, and four cover tasks | all pass | `make formal` |
+| Formal proofs at reduced sizes | 33 of 33 pass, 19 unbounded, the read tracker's data, return and progress proofs bounded at 13, 12 and 20 cycles, build Q's Q8 arrival, data and progress proofs bounded at 14, 14 and 17 cycles, the PQ reader's order, data, reservation and progress proofs bounded at 9, 7, 6 and 10 cycles from any idle state at full size, and four cover tasks | all pass | `make formal` |
 | Line and branch coverage of `rtl/` in build S, on the data of the build S runs | 100.0% of lines, 99.4% of branches | 90%, 90% | `make coverage` |
 | Line and branch coverage of `rtl/` in build Q, on the data of the build Q runs | 99.6% of lines, 98.9% of branches | 90%, 90% | `make coverage` |
 | Cover points of both builds, the Q8 points of build Q included | 236 of 236 hit | every point | `make coverage` |
-| Mutants of the gather engine killed by the unit tests | 49 of 50 killed, 30 of the first table, 10 of the second and 9 of the build Q table; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
+| Mutants of the gather engine killed | 50 of 51 killed, 30 of the first table, 11 of the second (h001, the streamer bug that skips the rows after an index past the row count, by `top-errors`'s read order check) and 9 of the build Q table, the others by the unit tests; q002 survives and is waived as equivalent (its extra write lands past the end of an array) | all but at most two | `make mutants` |
 | PQ retrieval engine tests: unit tests of the reader with the memory port, the LUT builder with the scanner and the top-k unit, and 14 tests of the whole block, each from a random start state (smoke also from the simulator's own), bit-exact against the reference model and replayed in NumPy | every test and replay passes; the 14 tests of the whole block make 336,401 checks with 0 errors | all pass | `make test` (`test-pq-*`, `pq-*`, `py-pq-*`) |
 | PQ retrieval engine: share of read-channel cycles that carry code beats during a job's scan, 65,536 items in 8 segments, k = 100, codes at random, latency 150 to 300 cycles with backpressure | 91.1% at M = 8, 93.0% at M = 16, 94.0% at M = 32 | at least 85% each | `make test` (`pq-rate`) |
 | PQ retrieval engine: share of read-channel cycles that carry data beats over 32 back-to-back jobs of 4,096 items at D = 128 (query, codebook and codes counted) | 91.6% | none stated | `make test` (`pq-rate`) |
