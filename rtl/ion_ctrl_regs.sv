@@ -570,8 +570,11 @@ module ion_ctrl_regs
       RegTableSelect: rd_global_data = 32'(table_select_q);
       RegTableState: rd_global_data = {13'b0, Cfg.quant && tbl_q8_i, tbl_valid_i, tbl_gen_i};
       RegEventCount: rd_global_data = 32'(event_count_i);
+      // Show zero on an empty queue, whose head slot has no reset
       RegEventHead: begin
-        rd_global_data = {event_valid_i, 1'b0, event_i.table_id, 8'b0, event_i.gen};
+        if (event_valid_i) begin
+          rd_global_data = {1'b1, 1'b0, event_i.table_id, 8'b0, event_i.gen};
+        end
       end
       RegCommit, RegStageWrite, RegEventPop: rd_global_data = '0;
       default: rd_global_hit = 1'b0;
