@@ -236,11 +236,26 @@ module ion_bf16_mul
 
   default disable iff (!rst_n);
 
+  // Count the edges since reset, up to the latency. A reset of any length
+  // inside the window clears the pipeline, so every edge of it must count.
+  localparam int unsigned Latency = 2;
+  localparam int unsigned RunWidth = $clog2(Latency + 1);
+
+  logic [RunWidth-1:0] run_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_cycles <= '0;
+    end else if (run_cycles != RunWidth'(Latency)) begin
+      run_cycles <= run_cycles + RunWidth'(1);
+    end
+  end
+
   logic valid_expected;
   logic inputs_known;
 
-  assign valid_expected = $past(in_valid && rst_n, 2) && $past(rst_n);
-  assign inputs_known   = $past(!$isunknown({a, b}), 2);
+  assign valid_expected = $past(in_valid, Latency) && (run_cycles == RunWidth'(Latency));
+  assign inputs_known   = $past(!$isunknown({a, b}), Latency);
 
   ion_out_valid_known :
   assert property (!$isunknown(out_valid));
