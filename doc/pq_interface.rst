@@ -57,7 +57,9 @@ structs of ``ion_pq_pkg``.
    * - ``irq_o``
      - out
      - logic
-     - level interrupt
+     - level interrupt, synchronous to ``clk``. It is decoded from several
+       flops, so sample it with ``clk`` and register it before any
+       synchronizer.
 
 Reset
 ~~~~~
@@ -256,9 +258,11 @@ Status bits
      - reserved
      - zero
 
-A job that fails a read issues no further reads. Reads already in flight may
-fail too, and each failure sets the bit of its kind, so more than one of the
-bits 2 to 5 can be set. A job with any of the bits 0 to 5 or 9 writes no
+A job that fails a read issues no further reads, and no read of the job is
+presented after the fourth cycle after the failed beat, except while the AR
+channel holds earlier addresses. Reads already in flight may fail too, and
+each failure sets the bit of its kind, so more than one of the bits 2 to 5 can
+be set. A job with any of the bits 0 to 5 or 9 writes no
 results and has a result count of zero. The cookie in the record of a job
 with ``desc_read_err`` is undefined.
 
@@ -268,7 +272,8 @@ Register map
 Registers are 32 bits wide at the byte addresses below. An access to an
 unmapped address changes nothing and is answered with SLVERR, a read with zero
 data. A write to a read-only register is ignored and answered with OKAY, as is
-every other access. Byte strobes select the bytes that a write changes.
+every other access. Byte strobes select the bytes that a write changes. Bits
+outside the listed fields read as zero. Address bits 1:0 are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -348,8 +353,13 @@ every other access. Byte strobes select the bytes that a write changes.
    * - 0x050, 0x054
      - ``INSERTED_LO``, ``INSERTED_HI``
      - RO
-     - candidates inserted into the list, 64 bits, those of jobs that later
-       fail or are aborted included
+     - candidates that passed the filter and were offered to the list, 64
+       bits, those of jobs that later fail or are aborted included. The
+       filter's threshold runs three cycles behind the list, so the list drops
+       some of these candidates and the count depends on timing. A job adds
+       at least the number of its scored items that each rank among the k best
+       of its scored items up to and including that item in segment and
+       position order, and at most the number of its items scored.
    * - 0x058, 0x05C
      - ``BUSY_LO``, ``BUSY_HI``
      - RO
@@ -430,13 +440,14 @@ AXI4 manager use
      - results up to 16 beats, the completion record one beat
 
 Every burst is INCR of 32-byte beats and stays within one 4 KB page. ``RREADY``
-is always high, because every read has its buffer space reserved when it is
-issued. Write data follows its address in order. The engine may have many reads
-of one ID outstanding and relies on the AXI rule that they return in order;
-reads of different IDs may return in any order, and the results do not depend
-on that order. Reads of one job are issued in the order query, codebook, then
-codes by segment and position. A job's completion write is issued only after
-the write responses of all its result writes.
+is high from the second cycle after reset on, because every read has its
+buffer space reserved when it is issued. Write data follows its address in
+order. The engine may have many reads of one ID outstanding and relies on the
+AXI rule that they return in order; reads of different IDs may return in any
+order, and the results do not depend on that order. Reads of one job are
+issued in the order query, codebook, then codes by segment and position. A
+job's completion write is issued only after the write responses of all its
+result writes.
 
 Arithmetic
 ----------
@@ -541,9 +552,16 @@ Writing ``CTRL`` bit 2 aborts the ring. Enable is cleared and no new fetch
 starts. Every fetched job whose work has not yet reached its end in the
 engine's read stream stops issuing reads, its reads in flight retire, and it
 completes in ring order with ``aborted`` and no results. A job that had already
-reached that point completes normally. Once no job of the ring is left
-uncompleted, ``IRQ_CAUSE`` bit 2 is set. Descriptors whose fetch was in flight
-at the abort become aborted jobs.
+reached that point completes normally. A job that fails its descriptor checks
+or read is aborted by the same rule and keeps its own bit. Descriptors whose
+fetch was in flight at the abort become aborted jobs. Once no job of the ring
+is left uncompleted, ``IRQ_CAUSE`` bit 2 is set.
+
+Abort, pause and a write that clears enable take effect in the cycle in which
+the response to the ``CTRL`` write is presented. A read that the engine began
+before then is still issued, and its address is presented no later than the
+second cycle after that cycle, or later only while the AR channel holds earlier
+addresses.
 
 Requests that meet
 ------------------
