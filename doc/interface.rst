@@ -56,7 +56,9 @@ structs of ``ion_pkg``.
    * - ``irq_o``
      - out
      - logic
-     - level interrupt, high while any enabled cause is set
+     - level interrupt, high while any enabled cause is set. It is
+       synchronous to ``clk`` and can glitch between edges, so sample it with
+       ``clk`` and register it before any synchronizer.
 
 Reset
 -----
@@ -205,8 +207,8 @@ ignored.
 A descriptor is invalid (status ``invalid_desc``) when its mode is 3, when the
 offsets or index address is not 4-byte aligned, when the mode is weighted sum
 and the weight address is not 2-byte aligned, or when the output address or
-stride is not a multiple of 32 bytes. A job with ``num_bags`` of zero is valid
-and writes no output row.
+stride is not a multiple of 32 bytes. A job with ``num_bags`` of zero is valid,
+reads no offsets, index or weight entry, and writes no output row.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -226,7 +228,7 @@ aligned. The job at ring index ``j`` writes its record at
      - status bits below, zero for success (bits 31 to 10 are zero)
    * - 0x04
      - ``first_bad_bag``
-     - lowest bag number written as the canonical NaN, or 0xFFFFFFFF
+     - lowest poisoned bag (see `Errors`_), or 0xFFFFFFFF
    * - 0x08
      - ``cookie``
      - the descriptor's cookie, zero if the descriptor could not be read
@@ -273,7 +275,7 @@ several.
      - an output write response was SLVERR or DECERR
    * - 7
      - ``aborted``
-     - the job's ring was aborted before the job finished issuing
+     - an abort of the job's ring stopped the job, see `Rings`_
    * - 8
      - ``invalid_table``
      - the table's active descriptor was not valid at admission
@@ -284,14 +286,18 @@ several.
 Register map
 ------------
 
-All registers are 32 bits wide at 32-bit aligned addresses. Access types are
-RW (read and write), RO (read only, writes ignored), W1C (write 1 to clear),
-WO (write only, reads return zero) and CMD (any write triggers the action,
-reads return zero). Byte strobes select the bytes of an RW field that a write
-changes, and any write to a CMD register triggers it. An access to an address
-that holds no register returns SLVERR, with read data zero, and changes
-nothing. The register port handles one read and one write at a time and
-answers every access.
+All registers are 32 bits wide at 32-bit aligned addresses, and address bits
+[1:0] are ignored. Access types are RW (read and write), RO (read only, writes
+ignored), W1C (write 1 to clear), WO (write only, reads return zero) and CMD
+(any write triggers the action, reads return zero). Byte strobes select the
+bytes of an RW field that a write changes and the bytes of a W1C register that
+a write clears, and any write to a CMD register triggers it. Bits outside the
+listed fields read as zero, and writes to them are ignored. A register write
+takes effect in the cycle in which its response is presented, so a doorbell
+makes its ring take part in the round robin from that cycle. An access to an
+address that holds no register returns SLVERR, with read data zero, and
+changes nothing. The register port handles one read and one write at a time
+and answers every access.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -319,7 +325,9 @@ Global registers
      - RO
      - 0x00000004
      - [0] commit pending, [1] event queue not empty, [2] idle (no job in
-       flight, no fetch outstanding, nothing queued), [12:8] jobs in flight
+       flight, no fetch outstanding, nothing queued), [12:8] jobs in flight.
+       Idle does not wait for index and weight reads fetched ahead for a
+       completed job.
    * - 0x000C
      - ``ERROR``
      - W1C
@@ -353,7 +361,7 @@ Global registers
      - ``COMMIT``
      - CMD
      - 0
-     - requests a commit of the mask
+     - requests a commit of the mask as it stands at this write
    * - 0x002C
      - ``COMMIT_STATUS``
      - RO
@@ -415,7 +423,8 @@ Global registers
      - ``EVENT_HEAD``
      - RO
      - 0
-     - [31] valid, [29:24] table, [15:0] generation of the oldest event
+     - [31] valid, [29:24] table, [15:0] generation of the oldest event.
+       Reads zero while the queue is empty.
    * - 0x0088
      - ``EVENT_POP``
      - CMD
@@ -870,19 +879,24 @@ outstanding, no descriptor queued and no admitted job left uncompleted, the
 ring is idle, ``RING_STATUS[1]`` reads 1 and the ring's drain cause is set.
 
 Abort (``RING_CTRL[3]``) stops fetch. Every descriptor of the ring that is
-queued or in flight is admitted with status ``aborted``, and every admitted job
-of the ring that has not finished issuing its rows stops at its next row and
-completes with status ``aborted``. The bag that such a job was streaming is
-discarded and its output row is not written, nor are the rows of its later
-bags. Bags that had ended before the abort are written normally. Reads already
-issued still return. Once the ring is idle, its drain cause is set. While the
-abort bit is set, a descriptor of the ring that is fetched is admitted as
-aborted. Clear the abort bit to resume fetch from the consumer index.
+queued or in flight is admitted with status ``aborted``. Streaming sees the
+abort from the cycle after the write takes effect. From then on, every
+admitted job of the ring stops at the first offsets or index entry that the
+engine has not yet reached (see `Errors`_), and completes with status
+``aborted``. The engine reaches the index entry of a row when it queues the row
+for issue. The bag that such a job was streaming is discarded and its output
+row is not written, nor are the rows of its later bags. Bags that had ended
+before then are written normally. A job that has no bags, or whose entries had
+all been reached, is not stopped. Up to 20 row reads queued before then are
+still issued, and reads already issued still return. Once the ring is idle,
+its drain cause is set. While the abort bit is set, a descriptor of the ring
+that is fetched is admitted as aborted. Clear the abort bit to resume fetch
+from the consumer index.
 
-Pause, drain and abort take effect in the cycle in which the response to the
-``RING_CTRL`` write is presented. A descriptor read that the engine began for
-the ring before then is still issued, and its address is presented no later
-than the next cycle. The ring has that fetch outstanding from the cycle in
+A descriptor read that the engine began for the ring before a pause, drain or
+abort took effect is still issued. Its address is presented no later than the
+second cycle after the write's response, or later only while the AR channel
+holds earlier addresses. The ring has that fetch outstanding from the cycle in
 which the write takes effect, so a drain written just after a doorbell sets the
 drain cause only once the read's jobs have completed.
 
@@ -915,8 +929,9 @@ Errors
    * - index at or past the table's row count
      - no read for that row, the bag is poisoned, ``index_range``
    * - bag of more than 4,096 rows
-     - its index and weight entries are read but none of its rows is, the bag
-       is poisoned, ``bag_too_long``
+     - its index and weight entries are read but none of its rows is, its
+       indices are not checked against the row count, the bag is poisoned,
+       ``bag_too_long``
    * - ``offsets[b+1] < offsets[b]``, or ``offsets[b+1] - offsets[0]`` past
        ``num_indices``
      - bags ``b`` and later are not read or written, ``bad_offsets``
