@@ -434,8 +434,8 @@ are C ``float`` and ``double`` over DPI.
    * - One group per cycle through the dequantizer, its queues filling
        under backpressure
      - ``test-dequant`` (rate and stall phases), ``top-q8-rate-q``, which
-       states the share of cycles in which the accumulator takes a group
-       and does not fail on it
+       fails where the share of cycles in which the accumulator takes a
+       group is below 85% at any of its four dimensions
      - ``ion_q_dequant_in_full``
    * - The accumulator's hazard wait, reached by rows of a poisoned bag
      - ``top-bq3-q``, ``top-bq3`` (build S), ``test-accum-q``

@@ -954,13 +954,12 @@
       foreach (dims[i]) line = {line, $sformatf(" D %0d %.2f%%,", dims[i], rates[i] * 100.0)};
       $display("accumulator rate, Q8 tables, %0d jobs each, bags of 20 to 200 rows, latency 150 to 300 cycles:%s",
                jobs, line);
+
+      // Fail on any share below the target
       foreach (dims[i]) begin
-        if (rates[i] < 0.85) begin
-          $display("accumulator rate: D %0d at %.2f%% is below the 85%% threshold, a known issue",
-                   dims[i], rates[i] * 100.0);
-        end else begin
-          $display("accumulator rate: D %0d at %.2f%% meets the 85%% threshold", dims[i],
-                   rates[i] * 100.0);
-        end
+        $display("accumulator rate: D %0d at %.2f%%, target at least 85%%", dims[i],
+                 rates[i] * 100.0);
+        ion_log::check(rates[i] >= 0.85, $sformatf(
+                       "accumulator rate: D %0d at %.2f%% is below 85%%", dims[i], rates[i] * 100.0));
       end
     endtask

@@ -260,7 +260,7 @@ top-q8-cancel-q:
 	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,163,$(TOP_OUT)/q8-cancel-q,+test=q8_cancel +seed=163 +out=$(TOP_OUT)/q8-cancel-q,ion_top)
 
 # Share of cycles in which the accumulator takes a group, Q8 tables of 64, 80, 128 and 256
-# dimensions; the test states the figure against 85% and does not fail on it
+# dimensions; the test fails where a share is below 85%
 top-q8-rate-q:
 	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,167,$(TOP_OUT)/q8-rate-q,+test=q8_rate +seed=167 +out=$(TOP_OUT)/q8-rate-q,ion_top)
 
