@@ -437,6 +437,14 @@ are C ``float`` and ``double`` over DPI.
        fails where the share of cycles in which the accumulator takes a
        group is below 85% at any of its four dimensions
      - ``ion_q_dequant_in_full``
+   * - Read data utilization of bfloat16 tables and the cost of commits in
+       build Q, on the stimulus, seeds and limits of ``top-util``
+     - ``top-util-q``
+     - none
+   * - Read data share of rings 0 to 6 in build Q while ring 7 is paused,
+       drained, rebased and resized, as in ``top-traffic-util``
+     - ``top-traffic-util-q``
+     - none
    * - The accumulator's hazard wait, reached by rows of a poisoned bag
      - ``top-bq3-q``, ``top-bq3`` (build S), ``test-accum-q``
      - ``ion_q_accum_hazard_wait``, ``ion_accum_hazard_wait_cover``

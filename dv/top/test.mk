@@ -177,6 +177,7 @@ TESTS_Q += top-format-regs-q top-bq3-q top-q8-dims-q top-q8-mixed-q top-q8-forma
 TESTS_Q += top-q8-split-q top-q8-errors-q top-q8-abort-q top-q8-directed-q top-q8-cancel-q
 TESTS_Q += top-q8-rate-q top-random-q8-q top-order-q8-q top-errors-q8-q top-abort-q8-q
 TESTS_Q += top-commits-q8-q top-reset-outstanding-q8-q top-traffic-q8-q top-rebase-cpl-q
+TESTS_Q += top-util-q top-traffic-util-q
 TESTS += top-format-regs top-bq3 top-rebase-cpl $(TESTS_Q)
 
 # Dumps of the build Q tests, and of the build S tests added with them, for the replay
@@ -186,7 +187,7 @@ TOP_DUMP_RUNS_Q := smoke-q:smoke random-1-q:random corners-q:corners errors-q:er
 	q8-errors-q:q8_errors q8-abort-q:q8_abort q8-directed-q:q8_directed q8-cancel-q:q8_cancel \
 	q8-rate-q:q8_rate random-q8-q:random order-q8-q:order errors-q8-q:errors abort-q8-q:abort \
 	commits-q8-q:commits reset-outstanding-q8-q:reset_outstanding traffic-q8-q:traffic \
-	rebase-cpl-q:rebase_cpl
+	rebase-cpl-q:rebase_cpl util-q:util traffic-util-q:traffic_util
 TOP_DUMP_RUNS_S_Q := format-regs:format_regs bq3:bq3 rebase-cpl:rebase_cpl
 
 # Format bit, capability bit and stride rules; in build S every Q8 staging write is refused
@@ -226,6 +227,14 @@ top-errors-q:
 
 top-commit-between-bags-q:
 	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,19,$(TOP_OUT)/commit-between-bags-q,+test=commit_between_bags +seed=19 +out=$(TOP_OUT)/commit-between-bags-q,ion_top)
+
+# Utilization and commit cost, and the other rings' share beside ring 7's changes, on the
+# stimulus, seeds and limits of top-util and top-traffic-util
+top-util-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,41,$(TOP_OUT)/util-q,+test=util +seed=41 +out=$(TOP_OUT)/util-q,ion_top)
+
+top-traffic-util-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,83,$(TOP_OUT)/traffic-util-q,+test=traffic_util +seed=83 +out=$(TOP_OUT)/traffic-util-q,ion_top)
 
 # Q8 tables of every dimension from 64 to 256, in every mode and output format
 top-q8-dims-q:
