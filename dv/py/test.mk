@@ -16,7 +16,8 @@ TOP_DUMP_RUNS := smoke:smoke random-1:random random-2:random random-clean:random
 	traffic-1:traffic traffic-2:traffic traffic-util:traffic_util long-bag-follow:long_bag_follow \
 	traffic-139:traffic long-bag-meta-err:long_bag_meta_err \
 	long-bag-meta-cases:long_bag_meta_cases nonfinite:nonfinite shapes:shapes error-kinds:error_kinds \
-	meta-err-unused:meta_err_unused drain-doorbell:drain_doorbell
+	meta-err-unused:meta_err_unused drain-doorbell:drain_doorbell event-head:event_head \
+	short-reset:short_reset
 
 # The cancelling stimulus, once the testbench has a test that loads it
 ifneq ($(filter top-stim,$(TESTS)),)

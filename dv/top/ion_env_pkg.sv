@@ -225,13 +225,27 @@ package ion_env_pkg;
       return a;
     endfunction
 
-    // Reset the engine and the memory together
-    task reset_dut(int unsigned cycles, bit first_cycle_read);
+    // Reset the engine and the memory together; a first-cycle read takes the register and the
+    // value that it must return
+    task reset_dut(int unsigned cycles, bit first_cycle_read, logic [15:0] first_addr = RegId,
+                   logic [31:0] first_want = IdValue);
       @(posedge sys.clk);
       #2;
       sys.rst_n = 0;
       reg_vif.req <= '0;
       repeat (cycles) @(posedge sys.clk);
+      forget_run();
+      if (!first_cycle_read) begin
+        @(posedge sys.clk);
+        sys.rst_n <= 1;
+        @(posedge sys.clk);
+      end else begin
+        first_cycle_access(first_addr, first_want);
+      end
+    endtask
+
+    // Drop the host's and the scoreboard's view of the run that a reset ends
+    function void forget_run();
       jobs_total += sb.jobs_done;
       bags_total += sb.bags_checked;
       elements_total += sb.elements_checked;
@@ -252,23 +266,16 @@ package ion_env_pkg;
         hold_halted[r] = 0;
         halt_status[r] = 0;
       end
-      if (!first_cycle_read) begin
-        @(posedge sys.clk);
-        sys.rst_n <= 1;
-        @(posedge sys.clk);
-      end else begin
-        first_cycle_access();
-      end
-    endtask
+    endfunction
 
     // Present a register read in the first cycle after reset rises
-    task first_cycle_access();
+    task first_cycle_access(logic [15:0] addr = RegId, logic [31:0] want = IdValue);
       longint unsigned rise;
       logic [31:0] data;
       logic [1:0] resp;
       @(posedge sys.clk);
       sys.rst_n <= 1;
-      reg_vif.req.ar.addr <= RegId;
+      reg_vif.req.ar.addr <= addr;
       reg_vif.req.ar.prot <= '0;
       reg_vif.req.ar_valid <= 1;
       reg_vif.req.r_ready <= 1;
@@ -281,8 +288,8 @@ package ion_env_pkg;
           break;
         end
       end
-      $display("[%0d] first read after reset accepted %0d cycles after the rise", sys.cycle,
-               sys.cycle - rise);
+      $display("[%0d] first read after reset, of 0x%04h, accepted %0d cycles after the rise",
+               sys.cycle, addr, sys.cycle - rise);
       reg_vif.req.ar_valid <= 0;
       forever begin
         @(posedge sys.clk);
@@ -295,8 +302,9 @@ package ion_env_pkg;
       data = reg_vif.rsp.r.data;
       resp = reg_vif.rsp.r.resp;
       reg_vif.req.r_ready <= 0;
-      ion_log::check(data == IdValue && resp == RespOkay, $sformatf(
-                     "first read after reset gave 0x%08h resp %0d", data, resp));
+      ion_log::check(data == want && resp == RespOkay, $sformatf(
+                     "first read after reset of 0x%04h gave 0x%08h resp %0d, expected 0x%08h",
+                     addr, data, resp, want));
     endtask
 
     // Check the reset values of the registers
@@ -2196,6 +2204,7 @@ package ion_env_pkg;
     `include "ion_test_traffic.svh"
     `include "ion_test_q8.svh"
     `include "ion_test_rebase.svh"
+    `include "ion_test_reset.svh"
 
     // Run the test named on the command line
     // Stimulus of a job whose bags read listed rows, bags separated by -1, all with one weight
@@ -2505,7 +2514,9 @@ package ion_env_pkg;
       $display("test %s, seed %0d, build %s%s", test_name, seed, build_q ? "Q" : "S",
                q8_pct != 0 ? $sformatf(", %0d%% of tables Q8", q8_pct) : "");
       if (q8_pct != 0 && !build_q) ion_log::fail("Q8 tables need build Q");
-      reset_dut(5, 0);
+
+      // The event head test reads EVENT_HEAD in the first cycle after the first reset
+      reset_dut(5, test_name == "event_head", RegEventHead, 32'h0);
       open_dump();
       case (test_name)
         "smoke": test_smoke();
@@ -2550,6 +2561,8 @@ package ion_env_pkg;
         "q8_rate": test_q8_rate();
         "bq3": test_bq3();
         "rebase_cpl": test_rebase_cpl();
+        "event_head": test_event_head();
+        "short_reset": test_short_reset();
         default: ion_log::fail({"unknown test ", test_name});
       endcase
       if (sb.dump_fd != 0) $fclose(sb.dump_fd);

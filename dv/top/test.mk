@@ -12,7 +12,11 @@ TESTS += top-reset-ready
 TESTS += top-traffic-1 top-traffic-2 top-traffic-139 top-traffic-util
 TESTS += top-long-bag-follow top-long-bag-meta-err top-long-bag-meta-cases
 TESTS += top-nonfinite top-shapes top-error-kinds top-reg-events
-TESTS += top-meta-err-unused top-drain-doorbell
+TESTS += top-meta-err-unused top-drain-doorbell top-event-head top-short-reset
+
+# Listed known issues, a line and a reason each:
+# top-short-reset, top-short-reset-q8-q: each reset of one cycle fires ion_vermgr_flip_only_at_commit
+TESTS_KNOWN += top-short-reset top-short-reset-q8-q
 
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
@@ -154,6 +158,17 @@ top-meta-err-unused:
 top-drain-doorbell:
 	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,107,$(TOP_OUT)/drain-doorbell,+test=drain_doorbell +seed=107 +out=$(TOP_OUT)/drain-doorbell,ion_top)
 
+# EVENT_HEAD with the event queue empty: in the first cycle after reset, after the last pop, after
+# a pop of the empty queue and after a reset with events queued
+top-event-head:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,223,$(TOP_OUT)/event-head,+test=event_head +seed=223 +out=$(TOP_OUT)/event-head,ion_top)
+
+# Resets of one, two and three cycles, falling with an edge and between edges, while weighted-sum
+# jobs stream rows, each followed by checked jobs. To run the resets of one length alone, call the
+# simulator with the same arguments plus +reset_cycles=N.
+top-short-reset:
+	$(call SIM_RUN_RAND,$(TOP_FILES),tb_ion_top,227,$(TOP_OUT)/short-reset,+test=short_reset +seed=227 +out=$(TOP_OUT)/short-reset,ion_top)
+
 # The same testbench built and run by Verilator, where coverage is measured
 TOP_VLT := $(TOP_OUT)/verilator
 TESTS += top-verilator-smoke
@@ -177,6 +192,7 @@ TESTS_Q += top-format-regs-q top-bq3-q top-q8-dims-q top-q8-mixed-q top-q8-forma
 TESTS_Q += top-q8-split-q top-q8-errors-q top-q8-abort-q top-q8-directed-q top-q8-cancel-q
 TESTS_Q += top-q8-rate-q top-random-q8-q top-order-q8-q top-errors-q8-q top-abort-q8-q
 TESTS_Q += top-commits-q8-q top-reset-outstanding-q8-q top-traffic-q8-q top-rebase-cpl-q
+TESTS_Q += top-event-head-q top-short-reset-q8-q
 TESTS_Q += top-util-q top-traffic-util-q
 TESTS += top-format-regs top-bq3 top-rebase-cpl $(TESTS_Q)
 
@@ -188,6 +204,7 @@ TOP_DUMP_RUNS_Q := smoke-q:smoke random-1-q:random corners-q:corners errors-q:er
 	q8-rate-q:q8_rate random-q8-q:random order-q8-q:order errors-q8-q:errors abort-q8-q:abort \
 	commits-q8-q:commits reset-outstanding-q8-q:reset_outstanding traffic-q8-q:traffic \
 	rebase-cpl-q:rebase_cpl util-q:util traffic-util-q:traffic_util
+TOP_DUMP_RUNS_Q += event-head-q:event_head short-reset-q8-q:short_reset
 TOP_DUMP_RUNS_S_Q := format-regs:format_regs bq3:bq3 rebase-cpl:rebase_cpl
 
 # Format bit, capability bit and stride rules; in build S every Q8 staging write is refused
@@ -296,3 +313,12 @@ top-reset-outstanding-q8-q:
 # Random traffic with commits that may change a table's format, ring changes and errors
 top-traffic-q8-q:
 	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,199,$(TOP_OUT)/traffic-q8-q,+test=traffic +seed=199 +q8_pct=50 +out=$(TOP_OUT)/traffic-q8-q $(TRAFFIC_ARGS),ion_top)
+
+# EVENT_HEAD with the event queue empty, as top-event-head
+top-event-head-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,223,$(TOP_OUT)/event-head-q,+test=event_head +seed=223 +out=$(TOP_OUT)/event-head-q,ion_top)
+
+# Resets of one to three cycles while weighted-sum jobs stream bfloat16 rows through the accumulator
+# lanes and Q8 rows through the dequantizer too, in turn; the test picks the formats itself
+top-short-reset-q8-q:
+	$(call SIM_RUN_RAND,$(TOP_FILES_Q),tb_ion_top,229,$(TOP_OUT)/short-reset-q8-q,+test=short_reset +seed=229 +out=$(TOP_OUT)/short-reset-q8-q,ion_top)
