@@ -722,6 +722,18 @@ module ion_vermgr
   // Check each table's flip and each held slot's version
   // The previous values are kept in plain registers rather than taken with
   // $past or $stable, because Verilator 5.052 samples those wrongly here.
+  // They can hold values from before a reset, so the checks start one edge
+  // after reset ends, once they have been loaded from the reset state.
+  logic history_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid_q <= 1'b0;
+    end else begin
+      history_valid_q <= 1'b1;
+    end
+  end
+
   for (genvar t = 0; t < Tables; t++) begin : gen_flip_check
     logic flip_q;
     logic active_prev;
@@ -734,11 +746,13 @@ module ion_vermgr
     end
 
     ion_vermgr_commit_flip :
-    assert property (flip_q |-> (active_q[t] != active_prev) && (gen_q[t] == gen_prev + gen_t'(1)))
+    assert property (history_valid_q && flip_q |->
+                     (active_q[t] != active_prev) && (gen_q[t] == gen_prev + gen_t'(1)))
     else $error("ion_vermgr: table %0d not flipped by its commit", t);
 
     ion_vermgr_flip_only_at_commit :
-    assert property (!flip_q |-> (active_q[t] == active_prev) && (gen_q[t] == gen_prev))
+    assert property (history_valid_q && !flip_q |->
+                     (active_q[t] == active_prev) && (gen_q[t] == gen_prev))
     else $error("ion_vermgr: table %0d flipped outside a commit", t);
   end
 
@@ -754,7 +768,7 @@ module ion_vermgr
     end
 
     ion_vermgr_hold_stable :
-    assert property (held_prev && held_q[s] |->
+    assert property (history_valid_q && held_prev && held_q[s] |->
                      (slot_table_q[s] == table_prev) && (slot_gen_q[s] == gen_prev))
     else $error("ion_vermgr: slot %0d changed its held version", s);
 
