@@ -296,8 +296,7 @@ exercise it and its cover points. The top-level tests are make targets named
    * - Resets of one, two and three cycles, falling with a clock edge and
        between edges, while weighted-sum jobs stream rows, each followed by a
        register read in the first cycle and by jobs checked against the model
-     - ``top-short-reset``, ``top-short-reset-q8-q`` (build Q), both listed
-       known issues
+     - ``top-short-reset``, ``top-short-reset-q8-q`` (build Q)
      - ``ion_first_cycle_read``
    * - ``EVENT_HEAD`` reads zero with the event queue empty: in the first
        cycle after reset, after the last pop, after a pop of the empty queue
@@ -445,7 +444,7 @@ are C ``float`` and ``double`` over DPI.
    * - Resets of one, two and three cycles while weighted-sum jobs stream Q8
        rows through the dequantizer and the accumulator lanes, and bfloat16
        rows through the accumulator lanes
-     - ``top-short-reset-q8-q``, a listed known issue
+     - ``top-short-reset-q8-q``
      - ``ion_first_cycle_read``
    * - One group per cycle through the dequantizer, its queues filling
        under backpressure
@@ -503,13 +502,6 @@ Known gaps
 The replay of ``dv/py`` does not read the dump of ``top-reg-events``, which
 writes no bag. The non-finite and tie classifications look only at
 the bags described above, so they can miss an event in a larger bag.
-
-``top-short-reset`` and ``top-short-reset-q8-q`` are listed in
-``TESTS_KNOWN``. At each reset of one cycle the version manager's assertion
-``ion_vermgr_flip_only_at_commit`` reports the test's tables as flipped
-outside a commit, although every result, record and register read after the
-reset matches the model. With ``+reset_cycles=2`` or ``+reset_cycles=3`` the
-test runs only its resets of that length.
 
 Some branches and lines are reported missed by ``make coverage``, and none of
 them is excluded:

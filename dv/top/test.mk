@@ -14,10 +14,6 @@ TESTS += top-long-bag-follow top-long-bag-meta-err top-long-bag-meta-cases
 TESTS += top-nonfinite top-shapes top-error-kinds top-reg-events
 TESTS += top-meta-err-unused top-drain-doorbell top-event-head top-short-reset
 
-# Listed known issues, a line and a reason each:
-# top-short-reset, top-short-reset-q8-q: each reset of one cycle fires ion_vermgr_flip_only_at_commit
-TESTS_KNOWN += top-short-reset top-short-reset-q8-q
-
 # The random tests are sized for the regression. For longer runs, call the simulator with the
 # same arguments plus +job_scale=N (N times the jobs), +big_max=ROWS (largest big bag, up to
 # 4096), +bag_rows_max=ROWS, +util_jobs=N or +commit_period=CYCLES, and +max_cycles=N.
