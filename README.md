@@ -13,7 +13,8 @@ also reads row-wise 8-bit (Q8) tables with a binary32 scale and bias per row,
 and a bfloat16 table behaves in build Q exactly as in build S, bit for bit.
 The build is a value of the configuration struct (`IonCfgS` or `IonCfgQ` in
 `ion_pkg`), and the Q logic is generated only where it enables it.
-Release 1.0 of the block was build S alone.
+Release 1.0 of the block was build S alone. Release 2.0 adds build Q, and
+both builds pass `make pnr` on the current sources.
 
 ```
              AXI4-Lite
@@ -96,8 +97,8 @@ test units that only build Q has. At the top level:
 | Build | Tests |
 | --- | --- |
 | S | every `top-*` test without a `-q` suffix, among them `top-format-regs` (build S refuses Q8 staging), `top-bq3` and `top-rebase-cpl` |
-| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q`, `top-rebase-cpl-q` |
-| Q, Q8 and mixed tables | `top-q8-dims-q`, `top-q8-mixed-q`, `top-q8-format-commit-q`, `top-q8-split-q`, `top-q8-errors-q`, `top-q8-abort-q`, `top-q8-directed-q`, `top-q8-cancel-q`, `top-q8-rate-q`, `top-random-q8-q`, `top-order-q8-q`, `top-errors-q8-q`, `top-abort-q8-q`, `top-commits-q8-q`, `top-reset-outstanding-q8-q`, `top-traffic-q8-q` |
+| Q, bfloat16 tables | `top-smoke-q`, `top-random-1-q`, `top-corners-q`, `top-errors-q`, `top-commit-between-bags-q`, `top-format-regs-q`, `top-bq3-q`, `top-rebase-cpl-q`, `top-util-q`, `top-traffic-util-q`, `top-event-head-q` |
+| Q, Q8 and mixed tables | `top-q8-dims-q`, `top-q8-mixed-q`, `top-q8-format-commit-q`, `top-q8-split-q`, `top-q8-errors-q`, `top-q8-abort-q`, `top-q8-directed-q`, `top-q8-cancel-q`, `top-q8-rate-q`, `top-random-q8-q`, `top-order-q8-q`, `top-errors-q8-q`, `top-abort-q8-q`, `top-commits-q8-q`, `top-reset-outstanding-q8-q`, `top-traffic-q8-q`, `top-short-reset-q8-q` |
 
 The bfloat16 tests on build Q use the same seeds and stimulus as their build S
 twins and check the same bits against the same model. Each top-level test's
@@ -177,25 +178,27 @@ tests above, the top-level tests (`pq-*`, each from a random start state) and
 their replays (`py-pq-replay-*`). The mutant table `dv/mutants/mutants_pq.tsv`
 holds 30 rows over the units, 15 of them in control logic, and `make mutants`
 runs it with its own waivers (`dv/mutants/waivers_pq.tsv`): the rows of the
-control and output units are caught by `pq-random`, the others by the unit
-tests. The draw put no row in the memory port. `make synth BUILD_CFG=pq`
+control and output units are caught by `pq-random` but p029, which is waived,
+and the others by the unit tests. The draw put no row in the memory port. `make synth BUILD_CFG=pq`
 synthesizes the block. `make coverage` and `make pnr` do not take it yet.
 
 ## Measured results
 
 Each figure below was measured by the make target named with it, on an
-8-core machine. The rows that name `make pnr` come from the layout runs that
-the Layout section below describes, on earlier sources. Every other row was
-measured on the current sources.
+8-core machine, on the current sources. The rows that name `make pnr` come
+from the layout runs that the Layout section below describes.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unit and top-level tests of both builds of the gather engine and of the PQ retrieval engine, directed and random, assertions on, with the replay and bound check of every dump | 199 passed, 0 failed (127 tests, 72 replays and checks) | all pass | `make test` |
-| Row data share of read-channel cycles, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles, 72 jobs | 96.87% (134,631 row-data cycles of 138,980) | at least 85% | `make test` (`top-util`) |
-| The same stimulus and memory seed with a commit every 2,000 cycles | 96.51% (134,631 of 139,499), 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util`) |
-| Row data share of rings 0 to 6, 63 jobs, while ring 7 runs a steady stream of small jobs and is left alone, then paused, drained, rebased and resized over and over, same stimulus and memory seed | 94.29% and 94.84% over beats 13,832 to 124,488 of 138,320, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util`) |
+| Unit and top-level tests of both builds of the gather engine and of the PQ retrieval engine, directed and random, assertions on, with the replay and bound check of every dump | 211 passed, 0 failed (133 tests, 78 replays and checks) | all pass | `make test` |
+| Row data share of read-channel cycles in build S, 128 dimensions, bags of 20 to 200 rows and one-bag 20-row jobs, latency 150 to 300 cycles, 72 jobs | 96.87% (134,631 row-data cycles of 138,980) | at least 85% | `make test` (`top-util`) |
+| The same stimulus and memory seed in build S with a commit every 2,000 cycles | 96.51% (134,631 of 139,499), 0.36 points below the run without commits, 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util`) |
+| Row data share of rings 0 to 6 in build S, 63 jobs, while ring 7 runs a steady stream of small jobs and is left alone, then paused, drained, rebased and resized over and over, same stimulus and memory seed | 94.29% and 94.84% over beats 13,832 to 124,488 of 138,320, 0.55 points higher with the changes, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util`) |
+| Row data share of read-channel cycles in build Q, bfloat16 tables, with the stimulus, seeds and load of `top-util` | 96.63% (134,631 row-data cycles of 139,331) | at least 85% | `make test` (`top-util-q`) |
+| The same stimulus and memory seed in build Q with a commit every 2,000 cycles | 96.90% (134,631 of 138,933), 0.27 points above the run without commits, 87 commits posted and 87 applied, 70 of them in the window | within two points of the run without commits | `make test` (`top-util-q`) |
+| Row data share of rings 0 to 6 in build Q beside ring 7's stream, left alone and then paused, drained, rebased and resized over and over, with the stimulus and seeds of `top-traffic-util` | 93.95% and 94.61% over beats 13,832 to 124,488 of 138,320, 0.66 points higher with the changes, 10 changes of ring 7 in the window, each of which found jobs on the ring | within two points | `make test` (`top-traffic-util-q`) |
 | Commits, ring changes, SLVERR and DECERR on every read and write kind, and bad indices at random under traffic on eight rings | no mismatch, no read of a retired region, every read retired once, every row read placed in its job, bag and row with one version for each bag and job (12,874, 11,355 and 13,925 reads), every ring drained and every version retired, on seeds 73, 79 and 139 | pass | `make test` (`top-traffic-1`, `-2`, `-139`) |
-| Worst binary32 error of the design's results over every top-level dump, bags of 1 to 4,096 rows, many built to cancel | 0.40 of the bound, over 1,071 checked bags | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`) |
+| Worst binary32 error of the design's results over every top-level dump, bags of 1 to 4,096 rows, many built to cancel | 0.43 of the bound, over 2,191 checked bags | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`) |
 | Bit-exact agreement of the design with the reference model and with the independent NumPy replay | every element | every element | `make test` (top-level tests, `py-replay-*`) |
 | Binary32 adder and bf16 multiplier against Berkeley SoftFloat | 404,794 vectors, no mismatch | no mismatch | `make test` (`fp32_add`) |
 | Merge cycles per beat of a bag of n rows, steady state, n = 1 to 8 | 1.00, 2.00, 3.00, 4.00, 4.96, 6.00, 7.00, 8.00 | min(n, 8) | `make test` (`test-accmerge`) |
@@ -208,58 +211,55 @@ measured on the current sources.
 | PQ retrieval engine: share of read-channel cycles that carry code beats during a job's scan, 65,536 items in 8 segments, k = 100, codes at random, latency 150 to 300 cycles with backpressure | 91.1% at M = 8, 93.0% at M = 16, 94.0% at M = 32 | at least 85% each | `make test` (`pq-rate`) |
 | PQ retrieval engine: share of read-channel cycles that carry data beats over 32 back-to-back jobs of 4,096 items at D = 128 (query, codebook and codes counted) | 91.6% | none stated | `make test` (`pq-rate`) |
 | Mutants of the PQ retrieval engine killed | 29 of 30 killed, the rows of the control and output units by `pq-random`, the others by the unit tests; p029 survives and is waived as equivalent (see the known issues) | all but at most two | `make mutants` (the PQ table's run) |
-| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 77.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks and no repair, worst slack -23.1 ps over 12 endpoints, all in the version manager's drop pick, none of them in the arithmetic, whose thinnest margin is 128.4 ps (see the known issues) | met | `make synth` |
-| Cells, flops, register-file tiles and area of build S after synthesis | 555,227 cells, 108,458 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,714 µm² | | `make synth` |
-| Synthesis of build Q at full size, same corner and constraints | met with 70.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -56.3 ps over 3 endpoints, all in the streamer's offsets check, none of them in the arithmetic, whose thinnest margin is 89.7 ps (see the known issues); 711,779 cells, 142,381 flops, the same 66 tiles as build S, 114,624 µm², storage as planned | met | `make synth BUILD_CFG=q` |
+| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | missed by 2.0 ps by the synthesis tool's layout estimate, on the streamer's offsets check; with ideal clocks and no repair, worst slack -57.7 ps over 6 endpoints, four of them in the streamer's offsets check, none in the arithmetic, whose thinnest margin is 23.1 ps (see the known issues); the layout meets both corners | met | `make synth` |
+| Cells, flops, register-file tiles and area of build S after synthesis | 554,928 cells, 108,458 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,668 µm² | | `make synth` |
+| Synthesis of build Q at full size, same corner and constraints | met with 64.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -101.0 ps over 13 endpoints, all but one in the streamer's offsets check, none in the arithmetic (see the known issues); 710,510 cells, 142,381 flops, the same 66 tiles as build S, 114,548 µm², storage as planned | met | `make synth BUILD_CFG=q` |
 | Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 83.0 ps to spare by the layout estimate, whose worst path runs from an identifier rule read into the output unit's identifier sum; with ideal clocks and no repair, worst slack -29.8 ps over 5 endpoints (see the known issues); the top-k list cell's compare and select 28.3 ps, the output unit's worst 88.3 ps | met | `make synth BUILD_CFG=pq` |
 | Cells, flops, macros and area of the PQ retrieval engine after synthesis | 410,944 cells, 84,847 flops, 32 macros of 256 × 32 (LUT) and 23 tiles of 128 × 64 (16 data buffer, 2 result buffer, 4 identifier rules, 1 release queue), 75,170 µm², of which the stores take 25,160 µm²; the output unit's window of 32 identifier reads is 2,048 flops | storage as planned | `make synth BUILD_CFG=pq` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
-| Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 431 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
+| Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 466 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
-| The build S block's synthesized netlist against the RTL, unit by unit | `ion_accum` 174 s, `ion_stream` 116 s, `ion_ctrl` 117 s, `ion_rob` 18 s, `ion_vermgr` 26 s, `ion_memport` 10 s, `ion_merge` (from its own synthesis run) 251 s, the top level with the units as black boxes 2 s, each equivalent | equivalent | `make pnr` (`pnr-rtl-ion_top`) |
-| The build Q block's synthesized netlist against the RTL, unit by unit | `ion_accum` 243 s, `ion_stream` 124 s, `ion_ctrl` 83 s, `ion_rob` 25 s, `ion_vermgr` 26 s, `ion_memport` 14 s, `ion_dequant` 118 s, `ion_merge` (from its own synthesis run) 161 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr BUILD_CFG=q` (`pnr-rtl-ion_top_q`) |
+| The build S block's synthesized netlist against the RTL, unit by unit | `ion_accum` 34 s, `ion_stream` 20 s, `ion_ctrl` 32 s, `ion_rob` 6 s, `ion_vermgr` 9 s, `ion_memport` 4 s, `ion_merge` (from its own synthesis run) 81 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr` (`pnr-rtl-ion_top`) |
+| The build Q block's synthesized netlist against the RTL, unit by unit | `ion_accum` 37 s, `ion_stream` 18 s, `ion_ctrl` 20 s, `ion_rob` 5 s, `ion_vermgr` 8 s, `ion_memport` 3 s, `ion_dequant` 21 s, `ion_merge` (from its own synthesis run) 68 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr BUILD_CFG=q` (`pnr-rtl-ion_top_q`) |
 | The build S block's synthesized netlist in the simulator | `smoke` (seed 1) passes (206 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` (`pnr-gate-smoke`, `pnr-gate-reset`) |
-| The build Q block's synthesized netlist in the simulator | `q8_mixed` (bf16 and Q8 jobs back to back on one ring and across rings, seed 131) passes (27,401 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr BUILD_CFG=q` (`pnr-gate-smoke`, `pnr-gate-reset`) |
+| The build Q block's synthesized netlist in the simulator | `q8_mixed` (bf16 and Q8 jobs back to back on one ring and across rings, seed 131) passes (27,415 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr BUILD_CFG=q` (`pnr-gate-smoke`, `pnr-gate-reset`) |
 | Murphi models, states explored | versions 7,999,656, read tracker 3,183,232, read tracker with Q8 rows 2,925,024, no error or deadlock | no error | `make model` |
 
 ### Layout
 
 `make pnr` and `make pnr BUILD_CFG=q` lay out each build's whole block at full
 size and then its units alone, from one config (`syn/config.mk`) and one SDC
-(`syn/ion_layout.sdc`). The figures below come from one run of each, with
-`PNR_JOBS=2` and `PNR_CORES=4`, on the sources before the timing changes
-of the adder and the multiplier that the known issues describe, and
-`make pnr` has not been run since. Every net of
-every layout is routed, and the router reports no DRC violation in its
-report, its log or the flow's metrics. Slack is taken after 50 ps of setup and
-10 ps of hold uncertainty, which the SDC holds back for clock jitter and
-on-chip variation that the flow does not model. Layout repair also aims at
-20 ps of setup slack, because detailed routing took up to 13 ps from
-paths that repair had left at zero. The repair after global routing times
-hold at the register-file tiles with 40 ps more uncertainty than the SDC,
-because global-route estimates read hold at the tiles' pins up to 34 ps
+(`syn/ion_layout.sdc`). The figures below come from one run of each on the
+current sources, with `PNR_JOBS=2` and `PNR_CORES=4` on a machine shared
+with other jobs (1,123 s for build S and 969 s for build Q). Every step of
+both runs passed. Every net of every layout is routed, and the router reports
+no DRC violation in its report, its log or the flow's metrics. Slack is taken
+after 50 ps of setup and 10 ps of hold uncertainty, which the SDC holds back
+for clock jitter and on-chip variation that the flow does not model. Layout
+repair also aims at 20 ps of setup slack, because detailed routing took up to
+13 ps from paths that repair had left at zero. The repair after global routing
+times hold at the register-file tiles with 40 ps more uncertainty than the
+SDC, because global-route estimates read hold at the tiles' pins up to 34 ps
 better than the routed layout. The routed layout is timed with the SDC's
 figures alone. The target is no negative setup or hold slack at either
-corner. The rows of the whole block and `ion_merge` in build S, and of
-`ion_accum` and `ion_rob` in build Q, come from their own step targets with
-that tile margin, and the other rows were laid out before it.
+corner.
 
 | Design | Build | Cells | Macros | Cell area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed netlist equal to | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| whole block | S | 598,449 | 67 | 95,601 µm² | 47.2% | 112.4 ps | 24.1 ps | 616.1 ps | 7.1 ps | the laid-out netlist (23 s) | `make pnr-ion_top` |
-| whole block | Q | 767,234 | 67 | 118,213 µm² | 47.2% | 74.5 ps | 35.8 ps | 608.2 ps | 2.4 ps | the laid-out netlist (67 s) | `make pnr BUILD_CFG=q` (`pnr-ion_top_q`) |
-| `ion_merge` | S | 273,683 | 12 | 36,079 µm² | 49.3% | 43.9 ps | 33.5 ps | 274.8 ps | 6.9 ps | the RTL (78 s) | `make pnr-ion_merge` |
-| `ion_accum` | S | 177,879 | 32 | 30,751 µm² | 47.9% | 45.0 ps | 21.9 ps | 584.1 ps | 11.0 ps | the RTL (118 s) | `make pnr` (`pnr-ion_accum`) |
-| `ion_accum` | Q | 256,668 | 32 | 41,348 µm² | 48.2% | 45.1 ps | 29.5 ps | 567.2 ps | 8.7 ps | the RTL (89 s) | `make pnr-ion_accum BUILD_CFG=q` |
-| `ion_stream` | S | 82,326 | 0 | 11,103 µm² | 51.5% | 83.0 ps | 59.9 ps | 623.8 ps | 16.1 ps | the RTL (72 s) | `make pnr` (`pnr-ion_stream`) |
-| `ion_stream` | Q | 81,476 | 0 | 11,039 µm² | 51.1% | 130.6 ps | 60.3 ps | 631.1 ps | 19.8 ps | the RTL (72 s) | `make pnr BUILD_CFG=q` (`pnr-ion_stream`) |
-| `ion_ctrl` | S | 70,154 | 0 | 9,623 µm² | 54.0% | 140.7 ps | 66.3 ps | 645.1 ps | 24.6 ps | the RTL (122 s) | `make pnr` (`pnr-ion_ctrl`) |
-| `ion_ctrl` | Q | 70,442 | 0 | 9,644 µm² | 53.9% | 126.5 ps | 66.5 ps | 646.8 ps | 25.0 ps | the RTL (93 s) | `make pnr BUILD_CFG=q` (`pnr-ion_ctrl`) |
-| `ion_dequant` | Q | 89,358 | 0 | 12,094 µm² | 48.9% | 179.6 ps | 36.4 ps | 639.5 ps | 8.4 ps | the RTL (83 s) | `make pnr BUILD_CFG=q` (`pnr-ion_dequant`) |
-| `ion_vermgr` | S | 25,534 | 3 | 4,147 µm² | 50.9% | 63.3 ps | 65.4 ps | 265.5 ps | 24.1 ps | the RTL (50 s) | `make pnr` (`pnr-ion_vermgr`) |
-| `ion_vermgr` | Q | 25,246 | 3 | 4,203 µm² | 50.3% | 44.9 ps | 63.9 ps | 262.3 ps | 23.5 ps | the RTL (14 s) | `make pnr BUILD_CFG=q` (`pnr-ion_vermgr`) |
-| `ion_rob` | S | 22,990 | 20 | 8,153 µm² | 50.3% | 123.0 ps | 63.2 ps | 331.8 ps | 15.2 ps | the RTL (13 s) | `make pnr` (`pnr-ion_rob`) |
-| `ion_rob` | Q | 26,051 | 20 | 8,467 µm² | 50.7% | 22.3 ps | 65.5 ps | 289.5 ps | 20.7 ps | the RTL (5 s) | `make pnr-ion_rob BUILD_CFG=q` |
+| whole block | S | 627,113 | 67 | 98,229 µm² | 47.5% | 93.7 ps | 32.5 ps | 616.8 ps | 7.4 ps | the laid-out netlist (21 s) | `make pnr` (`pnr-ion_top`) |
+| whole block | Q | 794,766 | 67 | 121,160 µm² | 47.5% | 68.3 ps | 36.2 ps | 617.8 ps | 10.4 ps | the laid-out netlist (17 s) | `make pnr BUILD_CFG=q` (`pnr-ion_top_q`) |
+| `ion_merge` | S | 288,121 | 12 | 37,313 µm² | 49.3% | 59.5 ps | 31.2 ps | 311.6 ps | 0.7 ps | the RTL (99 s) | `make pnr` (`pnr-ion_merge`) |
+| `ion_accum` | S | 189,118 | 32 | 31,768 µm² | 47.9% | 100.5 ps | 21.2 ps | 577.3 ps | 9.3 ps | the RTL (48 s) | `make pnr` (`pnr-ion_accum`) |
+| `ion_accum` | Q | 270,122 | 32 | 42,554 µm² | 48.1% | 47.2 ps | 17.8 ps | 574.9 ps | 8.6 ps | the RTL (43 s) | `make pnr BUILD_CFG=q` (`pnr-ion_accum`) |
+| `ion_stream` | S | 82,426 | 0 | 11,137 µm² | 51.5% | 126.6 ps | 56.5 ps | 637.0 ps | 18.8 ps | the RTL (19 s) | `make pnr` (`pnr-ion_stream`) |
+| `ion_stream` | Q | 83,772 | 0 | 11,238 µm² | 51.8% | 126.6 ps | 58.5 ps | 633.3 ps | 21.2 ps | the RTL (16 s) | `make pnr BUILD_CFG=q` (`pnr-ion_stream`) |
+| `ion_ctrl` | S | 71,385 | 0 | 9,848 µm² | 54.1% | 117.7 ps | 65.1 ps | 639.4 ps | 24.2 ps | the RTL (25 s) | `make pnr` (`pnr-ion_ctrl`) |
+| `ion_ctrl` | Q | 71,530 | 0 | 9,842 µm² | 53.9% | 58.2 ps | 65.0 ps | 635.7 ps | 24.1 ps | the RTL (23 s) | `make pnr BUILD_CFG=q` (`pnr-ion_ctrl`) |
+| `ion_dequant` | Q | 94,251 | 0 | 12,584 µm² | 48.6% | 173.3 ps | 29.9 ps | 627.2 ps | 3.0 ps | the RTL (25 s) | `make pnr BUILD_CFG=q` (`pnr-ion_dequant`) |
+| `ion_vermgr` | S | 24,881 | 3 | 4,115 µm² | 50.2% | 53.3 ps | 66.3 ps | 268.8 ps | 24.3 ps | the RTL (8 s) | `make pnr` (`pnr-ion_vermgr`) |
+| `ion_vermgr` | Q | 25,477 | 3 | 4,223 µm² | 50.0% | 63.5 ps | 64.9 ps | 266.8 ps | 24.1 ps | the RTL (7 s) | `make pnr BUILD_CFG=q` (`pnr-ion_vermgr`) |
+| `ion_rob` | S | 24,993 | 20 | 8,309 µm² | 50.8% | 88.9 ps | 66.2 ps | 293.3 ps | 22.6 ps | the RTL (3 s) | `make pnr` (`pnr-ion_rob`) |
+| `ion_rob` | Q | 25,651 | 20 | 8,438 µm² | 50.4% | 85.7 ps | 65.0 ps | 304.2 ps | 22.7 ps | the RTL (4 s) | `make pnr BUILD_CFG=q` (`pnr-ion_rob`) |
 | `ion_memport` | S | 10,571 | 0 | 1,137 µm² | 67.9% | 348.9 ps | 31.2 ps | 411.6 ps | 10.5 ps | the RTL (2 s) | `make pnr` (`pnr-ion_memport`) |
 
 Build Q lays out alone `ion_dequant` and the units that its configuration
@@ -281,67 +281,28 @@ changes no real layout.
 
 ## Known issues
 
-- `make synth` of build S meets the clock by the synthesis tool's layout
-  estimate with 77.0 ps to spare, but with ideal clocks and no repair 12
-  endpoints are below zero, worst -23.1 ps, all in the version manager's drop
-  pick: from its pending drops into its search mask (-23.1 ps) and its
-  one-hot pick (-1.4 ps). The thinnest margin of the arithmetic is 128.4 ps,
-  into a bf16 multiplier's first stage. The paths of the previous synthesis
-  runs were fixed in the RTL: each accumulator lane loads its own copy of the
-  row weight, the merge tree decodes its operand selects a cycle early and
-  compares magnitudes in a tree, the version manager encodes the drained
-  table from its one-hot pick, and the fetch unit limits each ring's read
-  before the ring select. The adder forms its exponent differences and its
-  near-path exponents with parallel-prefix adders. The fetch unit forms its
-  completion addresses without a carry behind its info queue or through the
-  upper address bits, sizes each read from registered limits in the address
-  cycle, and clips each ring's limits without a carry through their width.
-  The streamer keeps its bag length and end limit adders apart and adds the
-  end limit in two halves, carries an empty flag with each bag, loads its
-  address stage whenever the stage may take an item, and loads its offset
-  read registers apart from the bad-offset stop. The read tracker holds its
-  read-ahead in shifting entries, registers the head's done flag from the
-  next head's lookup, forms each read ID's slot and last-beat flag ahead of
-  the ID select, and forms its free counts with and without a release ahead
-  of the consumer's ready. The version manager picks from its upper and
-  wrapped searches side by side. The copies and the sums that must stay
-  apart are kept with `keep` attributes, without which synthesis merges them
-  again. The synthesis tool spends the time that the RTL frees on area, and
-  builds ripple chains and unbuffered wide fan-outs wherever its layout
-  estimate leaves time, so its failing paths move between runs, also where
-  their own unit did not change. Over the runs of the changes above that
-  followed the adder and multiplier changes, build S's worst slack with
-  ideal clocks ranged from -168.9 ps to -18.3 ps and build Q's from
-  -224.5 ps to 15.0 ps (no endpoint below zero), each time on paths other
-  than those fixed before them.
-- `make pnr`, the equivalence proofs of its netlists and the gate-level runs
-  have not been run on the current sources, nor since the adder, multiplier
-  and timing changes above. The layout table and the rows of the results that
-  name `make pnr` are from the sources before them. A run of both builds on
-  the RTL before the last six of the timing changes was started twice: the
-  first ran out of disk space after the build S block had been laid out
-  with the tile hold margin and passed its report (WC
-  setup 79.8 ps, hold 26.8 ps, BC setup 625.4 ps, hold 6.5 ps, every net
-  routed, no router DRC violation) and before its proof, and the second was
-  stopped to leave the machine to the regression. The adder and the
-  multiplier were compared with their previous RTL by a bounded SAT miter in
-  Yosys over every input once the pipeline had filled, outside the project's
-  targets, besides the vector and unit tests. So were the three leaves before
-  and after they took their operand functions from the package.
-- `make pnr` of both builds has not been run in full since the tile hold
-  margin was added. Before it, `ion_merge` laid out alone was 2.0 ps short of
-  hold at BC, on the path from a final adder's sum register through one
-  inverter into a result buffer tile's write data, whose placeholder macro
-  asks 50 ps of hold. With it, the whole block and `ion_merge` of build S
-  and `ion_accum` and `ion_rob` of build Q pass, but the other layouts have
-  not been made with it, and `make pnr` itself has not been run again. Until
-  `make pnr` passes for both builds, no release adding build Q is stated.
+- `make synth` of build S misses the clock by 2.0 ps by the synthesis tool's
+  layout estimate, on the streamer's offsets check, from the previous offset
+  register into the check's state. With ideal clocks and no repair 6
+  endpoints are below zero, worst -57.7 ps: four in the streamer's offsets
+  check (the check's state and the read valid flag), one in the merge unit's
+  completion write queue (-8.3 ps) and one in the version manager's drop pick
+  (-5.3 ps). The thinnest margin of the arithmetic is 23.1 ps, from a bf16
+  multiplier's product into an accumulator lane's operand register. The
+  layout of the same RTL meets both corners (`make pnr`, the Layout section).
+  The synthesis tool spends the time that the RTL frees on area, and builds
+  ripple chains and unbuffered wide fan-outs wherever its layout estimate
+  leaves time, so its failing paths move between runs, also where their own
+  unit did not change. The copies and the sums that must stay apart in the
+  RTL for timing are kept with `keep` attributes, without which synthesis
+  merges them again.
 - The tile hold margin is 40 ps because routing read hold at the tiles of
   `ion_merge` up to 34 ps worse than the global-route estimate, over three
   layouts of that unit. A layout whose routing moves a tile path further fails
   sign-off on BC hold. The margin acts only in the repair after global
   routing, so a run that skips that repair (`SKIP_INCREMENTAL_REPAIR`) gets
-  none.
+  none. In the current run, `ion_merge` of build S laid out alone meets BC
+  hold with 0.7 ps to spare.
 - In trial layouts of `ion_accum` and `ion_rob` of build Q, routing took up
   to 28 ps of WC setup slack from paths after global routing, more than the
   20 ps that repair keeps in hand, so a path that repair leaves at that
@@ -371,7 +332,7 @@ changes no real layout.
   the utilization figure, every ring 7 change in the window finds jobs on the
   ring, but no pause in the window holds back a descriptor that was posted and
   not yet fetched, rebases and resizes are counted without being required to
-  find work, and one seed is run. A retired region is flagged by
+  find work, and one seed is run in each build. A retired region is flagged by
   the memory model, not overwritten.
 - The read order check requires every row of a poisoned bag but its indices
   past the row count, and places each read in the job that issued it. It
@@ -392,15 +353,13 @@ changes no real layout.
   are listed in the report that `make coverage` writes (`build/cov/report.txt`);
   they were not read again after the timing changes.
 - `make synth BUILD_CFG=q` meets 1,739 ps by the tool's layout estimate with
-  70.0 ps to spare, but with ideal clocks and no repair 3 endpoints are below
-  zero, worst -56.3 ps, all in the streamer's offsets check: the bag limit
-  compares into the check's state (-56.3 ps, a magnitude compare that
-  synthesis built as a ripple chain) and the job's last bag (-20.3 ps, a
-  decrement behind the staged job select). The thinnest margin of the
-  arithmetic is 89.7 ps, in a dequantizer adder's second stage. The read
-  tracker's buffer read address and release slot, once -58.9 ps and -9.4 ps
-  from its read-ahead's pointer, and the version manager's pick, once
-  -5.3 ps, now have 373.1 ps, 466.6 ps and 177.2 ps.
+  64.0 ps to spare, but with ideal clocks and no repair 13 endpoints are below
+  zero, worst -101.0 ps. All but one are in the streamer's offsets check, from
+  the previous offset register into the check's state (-101.0 ps), the bag
+  queue (-59.8 ps) and the read valid flag (-28.6 ps). The other is the
+  version manager's event queue write (-1.4 ps). The layout estimate's worst
+  path, with 45.7 ps, runs from a binary32 by bf16 multiplier's product into an
+  accumulator lane's operand register.
 - `make synth BUILD_CFG=pq` meets the clock by the layout estimate with
   83.0 ps to spare, but with ideal clocks and no repair 5 endpoints are below
   zero: the reader's free beat count behind its issue pointer (-29.8 ps), a
@@ -428,8 +387,8 @@ changes no real layout.
   block's own default structs are not exercised by a test. Its memory model
   returns real data on a failed beat, and the interrupt is checked after each
   completion rather than in every cycle.
-- The PQ mutant table's p029 (the control unit's abort limit left unreset at
-  a rebase) survives `pq-random` and is waived as equivalent, with its reason
+- The PQ mutant table's p029 (the control unit's abort limit left out of its
+  asynchronous reset) survives `pq-random` and is waived as equivalent, with its reason
   in `dv/mutants/waivers_pq.tsv`. No formal or eqy proof backs the waiver.
 - `make coverage` measures the gather engine only. The PQ retrieval engine's
   line and branch coverage is not measured, and its test plan's cover points
