@@ -349,9 +349,9 @@ changes no real layout.
   reports missed in both builds are assertion bookkeeping in the admission
   stage and the memory port, taken only when the design breaks the order that
   those assertions check. In build S it also misses a branch of the read
-  tracker's check-only state that only Q8 rows take. The misses of build Q
-  are listed in the report that `make coverage` writes (`build/cov/report.txt`);
-  they were not read again after the timing changes.
+  tracker's check-only state that only Q8 rows take. In build Q it also misses
+  a `STAGE_DIM` write whose byte 1 strobe is low, which only the build S tests
+  make.
 - `make synth BUILD_CFG=q` meets 1,739 ps by the tool's layout estimate with
   64.0 ps to spare, but with ideal clocks and no repair 13 endpoints are below
   zero, worst -101.0 ps. All but one are in the streamer's offsets check, from
