@@ -232,7 +232,9 @@ from the layout runs that the Layout section below describes.
 size and then its units alone, from one config (`syn/config.mk`) and one SDC
 (`syn/ion_layout.sdc`). The figures below come from one run of each on the
 current sources, with `PNR_JOBS=2` and `PNR_CORES=4` on a machine shared
-with other jobs (1,123 s for build S and 969 s for build Q). Every step of
+with other jobs (1,123 s for build S and 969 s for build Q). The version
+manager's checks changed after the run, in code that synthesis does not
+read. Every step of
 both runs passed. Every net of every layout is routed, and the router reports
 no DRC violation in its report, its log or the flow's metrics. Slack is taken
 after 50 ps of setup and 10 ps of hold uncertainty, which the SDC holds back
