@@ -663,14 +663,15 @@ module ion_fp32_bf16_mul
 
   // Count the edges since reset, up to the latency. A reset of any length
   // inside the window clears the pipeline, so every edge of it must count.
-  localparam int unsigned RunWidth = $clog2(WideMulLatency + 1);
+  localparam int unsigned Latency = WideMulLatency;
+  localparam int unsigned RunWidth = $clog2(Latency + 1);
 
   logic [RunWidth-1:0] run_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_cycles <= '0;
-    end else if (run_cycles != RunWidth'(WideMulLatency)) begin
+    end else if (run_cycles != RunWidth'(Latency)) begin
       run_cycles <= run_cycles + RunWidth'(1);
     end
   end
@@ -678,8 +679,8 @@ module ion_fp32_bf16_mul
   logic valid_expected;
   logic inputs_known;
 
-  assign valid_expected = $past(in_valid, WideMulLatency) && (run_cycles == RunWidth'(WideMulLatency));
-  assign inputs_known   = $past(!$isunknown({a, b}), WideMulLatency);
+  assign valid_expected = $past(in_valid, Latency) && (run_cycles == RunWidth'(Latency));
+  assign inputs_known   = $past(!$isunknown({a, b}), Latency);
 
   ion_out_valid_known :
   assert property (!$isunknown(out_valid));
