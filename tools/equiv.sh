@@ -33,7 +33,8 @@ asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 fakeregfile_128x64.lib
-fakeregfile_32x46.lib"
+fakeregfile_32x46.lib
+fakeram7_256x32.lib"
 
 for input in "$file_list" "$netlist" "$stages"; do
   if [ ! -e "$input" ]; then
@@ -58,7 +59,7 @@ for lib in $cell_libs; do
   esac
   libs+=(--lib "$work/in/$name")
 done
-boxes=(--blackbox fakeregfile_128x64 --blackbox fakeregfile_32x46)
+boxes=(--blackbox fakeregfile_128x64 --blackbox fakeregfile_32x46 --blackbox fakeram7_256x32)
 for module in ${EQUIV_BOXES:-}; do
   boxes+=(--blackbox "$module")
 done

@@ -25,7 +25,8 @@ asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 fakeregfile_128x64.lib
-fakeregfile_32x46.lib"
+fakeregfile_32x46.lib
+fakeram7_256x32.lib"
 
 for input in "$golden" "$candidate"; do
   if [ ! -e "$input" ]; then
@@ -54,7 +55,7 @@ cp "$candidate" "$work/in/candidate.v"
 # Write the job
 # Layout sizes, buffers and moves cells but keeps every register, so the
 # registers are paired one to one and only the logic between them is
-# compared. The register-file macros have no function in their libraries and
+# compared. The memory macros have no function in their libraries and
 # are compared at their pins.
 lib_list=$(printf "'in/%s', " $(cd "$work/in" && ls *.lib))
 cat > "$work/job.yaml" <<EOF
