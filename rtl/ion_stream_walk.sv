@@ -52,6 +52,20 @@ module ion_stream_walk
   localparam ion_status_t StatusBadOffsets = '{bad_offsets: 1'b1, default: '0};
   localparam ion_status_t StatusTooLong = '{bag_too_long: 1'b1, default: '0};
 
+  // Spans of the next offset check
+  // A span is a signed sum, wide enough for a 33-bit limit less an offset.
+  localparam int unsigned SpanWidth = 34;
+  localparam int unsigned PrefixLevels = $clog2(SpanWidth);
+  localparam int unsigned SpanBagHeld = 0;
+  localparam int unsigned SpanBagTaken = 1;
+  localparam int unsigned SpanEndHeld = 2;
+  localparam int unsigned SpanEndTaken = 3;
+  localparam int unsigned SpanLongHeld = 4;
+  localparam int unsigned SpanLongTaken = 5;
+  localparam int unsigned NumSpans = 6;
+
+  typedef logic [SpanWidth-1:0] span_t;
+
   // Current job
   logic          [     JobWidth-1:0] job_slot;
   logic          [    RingWidth-1:0] job_ring;
@@ -75,10 +89,26 @@ module ion_stream_walk
   logic          [             31:0] check_bag;
   word_slot_t                        offsets_slot;
   logic                              check_read;
+  logic          [             31:0] head_offset;
   logic                              read_valid;
   logic                              read_base;
   logic                              read_err;
   logic          [             31:0] read_value;
+  logic          [             31:0] read_rows;
+  logic                              read_below;
+  logic                              read_empty;
+  logic                              read_past_end;
+  logic                              read_too_long;
+  logic                              take_offset;
+  logic                              take_base;
+  span_t                             span_first      [     NumSpans];
+  span_t                             span_second     [     NumSpans];
+  logic          [     NumSpans-1:0] span_carry_in;
+  logic          [     NumSpans-1:0] span_negative;
+  // Only the sign of a limit span is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  span_t                             span_sum        [     NumSpans];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [             31:0] prev_offset;
   logic          [             32:0] prev_limit;
   logic          [             32:0] end_limit;
@@ -182,15 +212,91 @@ module ion_stream_walk
       head_valid_i[ArrayOffsets] &&
       ((bag_count + bag_count_t'(read_valid)) < bag_count_t'(BagQueueDepth));
 
+  assign head_offset = head_i[ArrayOffsets].data[offsets_slot*32+:32];
+
+  // Check the offset being read one cycle ahead
+  // The flags of the bag that it ends are registered with it, against the
+  // previous offset and limits of the next cycle, so that the check's state and
+  // valid flag read only registers. Each flag is taken both against the held
+  // registers and against the offset taken in this cycle, and is picked late.
+  assign take_offset = read_valid && !read_err;
+  assign take_base = take_offset && read_base;
+
+  // Set the operands of each span
+  // A span is first + second - offset - 1 + carry in. A bag span's complement
+  // is the bag length and its sign clears where the offset decreased. A limit
+  // span is negative past its limit, so that a limit taken in this cycle is
+  // compared without being formed first.
+  assign span_first[SpanBagHeld] = span_t'(prev_offset);
+  assign span_second[SpanBagHeld] = '0;
+  assign span_carry_in[SpanBagHeld] = 1'b0;
+  assign span_first[SpanBagTaken] = span_t'(read_value);
+  assign span_second[SpanBagTaken] = '0;
+  assign span_carry_in[SpanBagTaken] = 1'b0;
+  assign span_first[SpanEndHeld] = span_t'(end_limit);
+  assign span_second[SpanEndHeld] = '0;
+  assign span_carry_in[SpanEndHeld] = 1'b1;
+  assign span_first[SpanEndTaken] = span_t'(read_value);
+  assign span_second[SpanEndTaken] = span_t'(job_num_indices);
+  assign span_carry_in[SpanEndTaken] = 1'b1;
+  assign span_first[SpanLongHeld] = span_t'(prev_limit);
+  assign span_second[SpanLongHeld] = '0;
+  assign span_carry_in[SpanLongHeld] = 1'b1;
+  assign span_first[SpanLongTaken] = span_t'(read_value);
+  assign span_second[SpanLongTaken] = span_t'(MaxRows);
+  assign span_carry_in[SpanLongTaken] = 1'b1;
+
+  for (genvar span = 0; span < NumSpans; span++) begin : gen_span
+    span_t first;
+    span_t second;
+    span_t offset_inverse;
+    span_t partial_sum;
+    span_t majority;
+    span_t partial_carry;
+    span_t generate_level [PrefixLevels+1];
+    span_t propagate_level[  PrefixLevels];
+
+    // Reduce the three operands to two
+    assign first = span_first[span];
+    assign second = span_second[span];
+    assign offset_inverse = ~span_t'(head_offset);
+    assign partial_sum = first ^ second ^ offset_inverse;
+    assign majority = (first & second) | (first & offset_inverse) | (second & offset_inverse);
+    assign partial_carry = (majority << 1) | span_t'(span_carry_in[span]);
+
+    // Add the two words with a parallel prefix carry
+    // Synthesis builds a plain add as a ripple chain, which the late offset
+    // word cannot cross within the cycle.
+    assign generate_level[0] = partial_sum & partial_carry;
+    assign propagate_level[0] = partial_sum ^ partial_carry;
+
+    for (genvar level = 0; level < PrefixLevels; level++) begin : gen_level
+      assign generate_level[level+1] = generate_level[level] |
+          (propagate_level[level] & (generate_level[level] << (2 ** level)));
+      if (level + 1 < PrefixLevels) begin : gen_propagate
+        assign propagate_level[level+1] = propagate_level[level] &
+            (propagate_level[level] << (2 ** level));
+      end
+    end
+
+    assign span_sum[span] = propagate_level[0] ^ (generate_level[PrefixLevels] << 1);
+    assign span_negative[span] = span_sum[span][SpanWidth-1];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_state  <= CheckIdle;
-      check_bag    <= '0;
-      offsets_slot <= '0;
-      read_valid   <= 1'b0;
-      read_base    <= 1'b0;
-      read_err     <= 1'b0;
-      read_value   <= '0;
+      check_state   <= CheckIdle;
+      check_bag     <= '0;
+      offsets_slot  <= '0;
+      read_valid    <= 1'b0;
+      read_base     <= 1'b0;
+      read_err      <= 1'b0;
+      read_value    <= '0;
+      read_rows     <= '0;
+      read_below    <= 1'b0;
+      read_empty    <= 1'b0;
+      read_past_end <= 1'b0;
+      read_too_long <= 1'b0;
     end else if (done) begin
       check_state <= CheckIdle;
       read_valid  <= 1'b0;
@@ -200,14 +306,25 @@ module ion_stream_walk
       offsets_slot <= job_i.offsets_addr[BeatShift-1:2];
       read_valid   <= 1'b0;
     end else begin
-      // Take the offset read
+      // Take the offset read and the flags of the bag that it ends
       // Its registers load even where the check stops in the same cycle,
-      // because nothing reads them once the check has stopped, so the limit
-      // compares reach only the state and the valid flag.
+      // because nothing reads them once the check has stopped.
       if (check_read) begin
         read_base  <= (check_state == CheckBase);
         read_err   <= head_i[ArrayOffsets].err;
-        read_value <= head_i[ArrayOffsets].data[offsets_slot*32+:32];
+        read_value <= head_offset;
+        if (take_offset) begin
+          read_rows     <= ~span_sum[SpanBagTaken][31:0];
+          read_below    <= !span_negative[SpanBagTaken];
+          read_empty    <= (head_offset == read_value);
+          read_too_long <= span_negative[SpanLongTaken];
+        end else begin
+          read_rows     <= ~span_sum[SpanBagHeld][31:0];
+          read_below    <= !span_negative[SpanBagHeld];
+          read_empty    <= (head_offset == prev_offset);
+          read_too_long <= span_negative[SpanLongHeld];
+        end
+        read_past_end <= take_base ? span_negative[SpanEndTaken] : span_negative[SpanEndHeld];
         if (!head_i[ArrayOffsets].err) begin
           offsets_slot <= offsets_slot + word_slot_t'(1);
           if (check_state == CheckBags) begin
@@ -235,14 +352,26 @@ module ion_stream_walk
     end
   end
 
-  // Check the bag that ends at this offset
-  // The bag length and the end limit are kept nets. Only one of them is used
-  // for any offset, and synthesis otherwise shares one adder between them
-  // behind a select on read_base. The end limit is added in two halves, the
-  // upper one for both carries from the index count and its successor, so
-  // that no carry runs the whole width.
-  (* keep *)
-  logic [31:0] bag_rows;
+  // Queue the bag that ends at this offset
+  always_comb begin
+    desc_push = read_valid && (read_err || !read_base);
+    desc_in.rows = read_rows;
+    desc_in.empty = read_empty;
+    if (read_err) begin
+      desc_in.kind = BagReadErr;
+    end else if (read_below || read_past_end) begin
+      desc_in.kind = BagBad;
+    end else if (read_too_long) begin
+      desc_in.kind = BagTooLong;
+    end else begin
+      desc_in.kind = BagNormal;
+    end
+  end
+
+  // Keep the previous offset and the limits that it sets
+  // The end limit is added in two halves, the upper one for both carries from
+  // the index count and its successor. Its parts are kept nets, so that
+  // synthesis runs no carry across the whole width.
   (* keep *)
   logic [32:0] end_sum;
   (* keep *)
@@ -252,33 +381,17 @@ module ion_stream_walk
   (* keep *)
   logic [16:0] end_high_carry;
 
-  assign bag_rows       = read_value - prev_offset;
   assign end_low        = {1'b0, read_value[15:0]} + {1'b0, job_num_indices[15:0]};
   assign end_high       = {1'b0, read_value[31:16]} + {1'b0, job_num_indices[31:16]};
   assign end_high_carry = {1'b0, read_value[31:16]} + job_high_next;
   assign end_sum        = {end_low[16] ? end_high_carry : end_high, end_low[15:0]};
-
-  always_comb begin
-    desc_push = read_valid && (read_err || !read_base);
-    desc_in.rows = bag_rows;
-    desc_in.empty = (read_value == prev_offset);
-    if (read_err) begin
-      desc_in.kind = BagReadErr;
-    end else if ((read_value < prev_offset) || ({1'b0, read_value} > end_limit)) begin
-      desc_in.kind = BagBad;
-    end else if ({1'b0, read_value} > prev_limit) begin
-      desc_in.kind = BagTooLong;
-    end else begin
-      desc_in.kind = BagNormal;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_offset <= '0;
       prev_limit  <= '0;
       end_limit   <= '0;
-    end else if (read_valid && !read_err) begin
+    end else if (take_offset) begin
       prev_offset <= read_value;
       prev_limit  <= {1'b0, read_value} + 33'(MaxRows);
       if (read_base) begin
@@ -542,6 +655,18 @@ module ion_stream_walk
   end
 
   // Assertions
+  ion_stream_walk_bag_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid |-> (read_rows == (read_value - prev_offset)) &&
+        (read_below == (read_value < prev_offset)) && (read_empty == (read_value == prev_offset)))
+  else $error("ion_stream_walk: bag length or its flags disagree with the previous offset");
+
+  ion_stream_walk_limit_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid |-> (read_past_end == ({1'b0, read_value} > end_limit)) &&
+        (read_too_long == ({1'b0, read_value} > prev_limit)))
+  else $error("ion_stream_walk: limit flags disagree with the limits of the previous offset");
+
   ion_stream_walk_bag_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bag_count <= bag_count_t'(BagQueueDepth))
   else $error("ion_stream_walk: bag queue overflow");
