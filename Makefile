@@ -14,7 +14,7 @@ include tools/tools.mk
 -include dv/unit/*/test.mk dv/top/test.mk dv/py/test.mk dv/pq/test.mk dv/formal/formal.mk model/model.mk
 include dv/cov/coverage.mk
 
-.PHONY: all ci lint test elab formal synth mutants coverage pnr venv clean $(TESTS)
+.PHONY: all ci lint test elab formal synth synth-build mutants coverage pnr pnr-build venv clean $(TESTS)
 
 all: ci
 
@@ -96,8 +96,9 @@ elab:
 
 # Build for synthesis and layout
 # BUILD_CFG picks the build that synth and pnr take: s reads bf16 tables, q
-# also row-wise 8-bit tables, and pq is the PQ retrieval engine, which is
-# synthesized but not yet laid out. Each has its file list, its top, its
+# also row-wise 8-bit tables, and pq is the PQ retrieval engine. Without
+# BUILD_CFG, synth and pnr take all three in turn, go on past a failed build
+# and fail at the end if any failed. Each has its file list, its top, its
 # constraints and storage report, the units of its top level and the units
 # that are also laid out alone. The units take
 # build S's configuration by default, so a unit of build Q synthesized or
@@ -105,6 +106,7 @@ elab:
 # the dequantizer and the units that its configuration changes. ion_merge and
 # ion_memport read no field that differs between the builds, so their layouts
 # are those of build S.
+BUILD_CFGS := $(if $(filter undefined,$(origin BUILD_CFG)),s q pq,$(BUILD_CFG))
 BUILD_CFG ?= s
 CFG_FILES_s   := rtl/ion_s.f
 CFG_TOP_s     := ion_top
@@ -128,7 +130,18 @@ CFG_SMOKE_s   := smoke 1
 CFG_SMOKE_q   := q8_mixed 131
 CFG_FILES_pq  := rtl/ion_pq.f
 CFG_TOP_pq    := ion_pq_top
+CFG_UNITS_pq  := ion_pq_ctrl ion_pq_reader ion_pq_lut_build ion_pq_scan ion_pq_topk ion_pq_out \
+	ion_pq_memport
+CFG_LAYOUTS_pq := $(CFG_UNITS_pq)
+CFG_OWN_pq    :=
 CFG_OUT_pq    := -pq
+CFG_PARAMS_pq :=
+CFG_GATE_pq   := dv/gate/files_pq.f
+CFG_RESET_pq  := dv/gate/reset_pq.f
+CFG_SMOKE_pq  := smoke 1
+CFG_BENCH_s   := tb_ion_top
+CFG_BENCH_q   := tb_ion_top
+CFG_BENCH_pq  := tb_ion_pq_top
 CFG_SDC_s     := syn/ion_top.sdc
 CFG_SDC_q     := syn/ion_top.sdc
 CFG_SDC_pq    := syn/ion_pq.sdc
@@ -145,14 +158,23 @@ CFG_PARAMS    := $(CFG_PARAMS_$(BUILD_CFG))
 CFG_GATE      := $(CFG_GATE_$(BUILD_CFG))
 CFG_RESET     := $(CFG_RESET_$(BUILD_CFG))
 CFG_SMOKE     := $(CFG_SMOKE_$(BUILD_CFG))
+CFG_BENCH     := $(CFG_BENCH_$(BUILD_CFG))
 CFG_SDC       := $(CFG_SDC_$(BUILD_CFG))
 CFG_REPORT    := $(CFG_REPORT_$(BUILD_CFG))
 ifeq ($(CFG_TOP),)
 $(error BUILD_CFG must be s, q or pq, not '$(BUILD_CFG)')
 endif
 
-# Synthesize the build at full size and report it against the storage plan
+# Synthesize each build at full size and report it against the storage plan
 synth:
+	@failed=""; \
+	for cfg in $(BUILD_CFGS); do \
+		$(MAKE) --no-print-directory synth-build BUILD_CFG=$$cfg || failed="$$failed $$cfg"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: FAILED for build$$failed"; exit 1; fi; \
+	echo "synth: passed for $(BUILD_CFGS)"
+
+synth-build:
 	@echo "synth: build $(BUILD_CFG), top $(CFG_TOP)"
 	@$(call SYNTH_RUN,$(CFG_FILES),$(CFG_TOP),$(CFG_SDC),$(BUILD)/synth$(CFG_OUT))
 	$(PYTHON3) $(CFG_REPORT) $(BUILD)/synth$(CFG_OUT)/summary.txt
@@ -162,8 +184,8 @@ synth:
 # is synthesized, placed and routed at full size from one config and one SDC,
 # checked against the sign-off rules and proved equal to its source. The
 # block's synthesized netlist also runs one top-level test (the smoke test in
-# build S, bf16 and Q8 jobs side by side in build Q) and the reset check from
-# unknown state.
+# build S and the PQ engine, bf16 and Q8 jobs side by side in build Q) and the
+# reset check from unknown state.
 # The proof of the whole block's routed netlist against its source does not
 # finish within the budget, so it is split into steps that each decide. The
 # block is synthesized with its units apart, pnr-<top> proves its routed
@@ -189,6 +211,14 @@ PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC)
 PNR_BLOCK   := $(PNR_OUT)/$(CFG_TOP)/block/$(CFG_TOP).v
 
 pnr:
+	@failed=""; \
+	for cfg in $(BUILD_CFGS); do \
+		$(MAKE) --no-print-directory pnr-build BUILD_CFG=$$cfg || failed="$$failed $$cfg"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED for build$$failed"; exit 1; fi; \
+	echo "pnr: passed for $(BUILD_CFGS)"
+
+pnr-build:
 	@if [ -z "$(CFG_GATE)" ]; then \
 		echo "pnr: FAILED: build $(BUILD_CFG) has no layout set up"; exit 1; \
 	fi
@@ -250,8 +280,8 @@ $(PNR_OUT)/$(CFG_TOP)/block/done: syn/netlist_join.py $(PNR_OUT)/$(CFG_TOP)/synt
 	fi
 	@touch $@
 
-# Copy the register-file abstracts for layout, outside the repository
-PNR_MACROS     := fakeregfile_128x64 fakeregfile_32x46
+# Copy the memory abstracts for layout, outside the repository
+PNR_MACROS     := fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32
 PNR_MACRO_LEFS := $(foreach macro,$(PNR_MACROS),$(abspath $(PNR_OUT))/platform/$(macro).lef)
 
 $(abspath $(PNR_OUT))/platform/%.lef: syn/regfile_lef.py
@@ -293,7 +323,7 @@ pnr-rtl-$(CFG_TOP): $(PNR_OUT)/$(CFG_TOP)/block/done
 PNR_SMOKE_TEST := $(word 1,$(CFG_SMOKE))
 PNR_SMOKE_SEED := $(word 2,$(CFG_SMOKE))
 pnr-gate-smoke: $(PNR_OUT)/$(CFG_TOP)/block/done
-	@$(call GATE_SIM_RUN,$(CFG_GATE),$(PNR_BLOCK),tb_ion_top,$(PNR_SMOKE_SEED),$(PNR_OUT)/gate-smoke,+test=$(PNR_SMOKE_TEST) +seed=$(PNR_SMOKE_SEED) +out=$(abspath $(PNR_OUT))/gate-smoke)
+	@$(call GATE_SIM_RUN,$(CFG_GATE),$(PNR_BLOCK),$(CFG_BENCH),$(PNR_SMOKE_SEED),$(PNR_OUT)/gate-smoke,+test=$(PNR_SMOKE_TEST) +seed=$(PNR_SMOKE_SEED) +out=$(abspath $(PNR_OUT))/gate-smoke)
 
 # Reset the block's synthesized netlist from unknown state
 pnr-gate-reset: $(PNR_OUT)/$(CFG_TOP)/block/done

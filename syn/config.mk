@@ -15,16 +15,18 @@ export SDC_FILE         = $(ION_SYN_DIR)/ion_layout.sdc
 export CORNER  = WC
 export CORNERS = WC BC
 
-# Register-file macros
-# ION_MACRO_LEFS are the copies of the macros' abstracts that
-# syn/regfile_lef.py writes outside the repository before each layout, with
-# their M4 rails and obstruction moved back from the pin column so that the
-# router can reach every pin.
+# Memory macros
+# The gather engine's blocks hold register files, and the PQ engine also the
+# one-port RAMs of its LUT. ION_MACRO_LEFS are the copies of the macros'
+# abstracts that syn/regfile_lef.py writes outside the repository before each
+# layout, with their M4 rails and obstruction moved back from the pin column so
+# that the router can reach every pin.
 ifeq ($(words $(ION_MACRO_LEFS)),0)
-$(error ION_MACRO_LEFS must name the register-file abstracts made by syn/regfile_lef.py)
+$(error ION_MACRO_LEFS must name the memory abstracts made by syn/regfile_lef.py)
 endif
 export ADDITIONAL_LEFS = $(ION_MACRO_LEFS)
-export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib $(LIB_DIR)/fakeregfile_32x46.lib
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib $(LIB_DIR)/fakeregfile_32x46.lib \
+	$(LIB_DIR)/fakeram7_256x32.lib
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2

@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
-"""Register-file abstract for layout.
+"""Memory abstract for layout.
 
 The platform's register-file abstracts start their M4 supply rails as little
 as 0.024 um, and their M4 obstruction 0.076 um, from the column of signal
-pins. Where the router lands a via on a pin, it extends the M4 there to the
-layer's minimum area, up to 0.084 um from the macro's edge, and that patch
-then lies closer than the 0.072 um that wide M4 needs, so the router leaves
-spacing faults beside the rails. The macros are placeholders with no layout
-of their own, so this copy pulls the rails and the obstruction back to
-CLEAR_X from the macro's left edge and keeps everything else. CLEAR_X is the
-patch and that spacing, 0.156 um, rounded up to the 0.024 um grid of the pins.
+pins. Its one-port RAM abstracts start the rails at 0.048 um and the
+obstruction over the pins themselves. Where the router lands a via on a pin,
+it extends the M4 there to the layer's minimum area, up to 0.084 um from the
+macro's edge, and that patch then lies closer than the 0.072 um that wide M4
+needs, so the router leaves spacing faults beside the rails. The macros are
+placeholders with no layout of their own, so this copy pulls the rails and
+the obstruction back to CLEAR_X from the macro's left edge and keeps
+everything else. CLEAR_X is the patch and that spacing, 0.156 um, rounded up
+to the 0.024 um grid of the pins.
 """
 
 import re
@@ -62,7 +64,7 @@ def main():
             line = f"{match.group(1)}{CLEAR_X:.3f}{match.group(3)}"
             rails += 1
         elif match and layer == "M4" and section == "OBS":
-            if not PIN_EDGE_X < float(match.group(2)) <= CLEAR_X:
+            if not 0.0 <= float(match.group(2)) <= CLEAR_X:
                 print(f"regfile_lef: unexpected obstruction {line.strip()}", file=sys.stderr)
                 return 1
             line = f"{match.group(1)}{CLEAR_X:.3f}{match.group(3)}"
