@@ -60,7 +60,10 @@ SYNTH_RUN = echo "synth: $(2), log $(4)/synth.log" && mkdir -p $(4) && \
 # The netlist and constraints are copied in as the flow's synthesis results,
 # so the flow starts at its floorplan and never runs its own synthesis. The
 # flow's logs, reports and results go under the work folder, its output to
-# <work dir>/flow.log. PNR_CORES sets the threads of each step.
+# <work dir>/flow.log. PNR_CORES sets the threads of each step. Once the flow
+# has passed, the databases of its inner stages are deleted, which bounds the
+# disk that a full run takes; the final layout, netlist, reports and logs stay,
+# and a failed flow keeps every stage.
 PNR_CORES ?= 4
 PNR_RESULTS = $(abspath $(1))/results/asap7/$(2)/base
 PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
@@ -77,6 +80,7 @@ PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
 		-o $(call PNR_RESULTS,$(5),$(2))/1_2_yosys.sdc finish > $(5)/flow.log 2>&1; \
 	  echo $$? > $(5)/flow.status; } && \
 	echo "pnr: $(2) flow ended with status `cat $(5)/flow.status` in $$((`date +%s` - start)) s" && \
+	if [ "`cat $(5)/flow.status`" = 0 ]; then rm -f $(call PNR_RESULTS,$(5),$(2))/[2-5]_*.odb; fi && \
 	( exit `cat $(5)/flow.status` )
 
 # Prove a netlist equal to its source
