@@ -45,12 +45,17 @@ LINT_RUN = $(VERILATOR) --lint-only -Wall --top-module $(2) $(3) -f $(1) && \
 # summary as clock_slack_ps. With a stages folder, the inner stages that guide
 # the equivalence check are written there. Kept modules stay apart in the
 # netlist, with the ports of their source. Parameters of the top are given as
-# NAME=VALUE words.
+# NAME=VALUE words. A constraint that the tool did not apply as written (a
+# warning of its SDC group) fails the run, since it only warns and goes on.
 SYNTH_RUN = echo "synth: $(2), log $(4)/synth.log" && mkdir -p $(4) && \
 	rm -f $(4)/summary.txt && \
 	{ NUM_CORES=`nproc` SYNTH_KEEP_MODULES="$(6)" SYNTH_PARAMETERS="$(7)" $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) 2>&1; \
 	  echo $$? > $(4)/synth.status; } | tee $(4)/synth.log && \
 	( exit `cat $(4)/synth.status` ) && \
+	if grep -q '^Warning: \[SDC-' $(4)/synth.log; then \
+		echo "synth: FAILED: constraints that did not apply as written:"; \
+		grep '^Warning: \[SDC-' $(4)/synth.log; false; \
+	fi && \
 	slack=`sed -n -e 's/^Note: \[FLOW-040\] .* met with \([0-9.]*\) ps to spare.*/\1/p' \
 		-e 's/^Note: \[FLOW-040\] .* missed by \([0-9.]*\) ps.*/-\1/p' $(4)/synth.log` && \
 	if [ -n "$$slack" ]; then sed -i "/^end$$/i clock_slack_ps\t$$slack" $(4)/summary.txt; fi
@@ -61,9 +66,9 @@ SYNTH_RUN = echo "synth: $(2), log $(4)/synth.log" && mkdir -p $(4) && \
 # so the flow starts at its floorplan and never runs its own synthesis. The
 # flow's logs, reports and results go under the work folder, its output to
 # <work dir>/flow.log. PNR_CORES sets the threads of each step. Once the flow
-# has passed, the databases of its inner stages are deleted, which bounds the
-# disk that a full run takes; the final layout, netlist, reports and logs stay,
-# and a failed flow keeps every stage.
+# has passed, the databases of its inner stages and the final step's own
+# copies are deleted, which bounds the disk that a full run takes; the final
+# layout, netlist, reports and logs stay, and a failed flow keeps every stage.
 PNR_CORES ?= 4
 PNR_RESULTS = $(abspath $(1))/results/asap7/$(2)/base
 PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
@@ -80,7 +85,7 @@ PNR_RUN = echo "pnr: $(2), log $(5)/flow.log" && \
 		-o $(call PNR_RESULTS,$(5),$(2))/1_2_yosys.sdc finish > $(5)/flow.log 2>&1; \
 	  echo $$? > $(5)/flow.status; } && \
 	echo "pnr: $(2) flow ended with status `cat $(5)/flow.status` in $$((`date +%s` - start)) s" && \
-	if [ "`cat $(5)/flow.status`" = 0 ]; then rm -f $(call PNR_RESULTS,$(5),$(2))/[2-5]_*.odb; fi && \
+	if [ "`cat $(5)/flow.status`" = 0 ]; then rm -f $(call PNR_RESULTS,$(5),$(2))/[1-5]_*.odb $(call PNR_RESULTS,$(5),$(2))/6_1_*; fi && \
 	( exit `cat $(5)/flow.status` )
 
 # Prove a netlist equal to its source
