@@ -198,8 +198,11 @@ synth-build:
 # joined and ends undecided, with no stages of its own to guide it.
 # PNR_JOBS steps run at a time, each step's output in its own log. Every
 # netlist that a step needs is made before the step starts, so that no two
-# steps synthesize the same design at once.
-PNR_DESIGNS ?= $(CFG_TOP) $(CFG_LAYOUTS)
+# steps synthesize the same design at once. PNR_DESIGNS can name part of the
+# designs for a trial, and such a run fails at the end, because it signs off
+# only part of the build.
+PNR_ALL     := $(CFG_TOP) $(CFG_LAYOUTS)
+PNR_DESIGNS ?= $(PNR_ALL)
 PNR_OUT     := $(BUILD)/pnr$(CFG_OUT)
 PNR_SDC     := syn/ion_layout.sdc
 PNR_JOBS    ?= 2
@@ -207,7 +210,8 @@ PNR_EQUIV_BUDGET ?= 3600
 PNR_GATE    := pnr-gate-smoke pnr-gate-reset
 PNR_STEPS   := $(addprefix pnr-,$(PNR_DESIGNS)) \
 	$(if $(filter $(CFG_TOP),$(PNR_DESIGNS)),pnr-rtl-$(CFG_TOP)) $(PNR_GATE)
-PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC) tools/synth.tcl
+PNR_SOURCES := $(shell sed -e 's://.*$$::' $(CFG_FILES)) $(CFG_FILES) $(PNR_SDC) tools/synth.tcl \
+	tools/tools.mk Makefile
 PNR_BLOCK   := $(PNR_OUT)/$(CFG_TOP)/block/$(CFG_TOP).v
 
 pnr:
@@ -222,7 +226,7 @@ pnr-build:
 	@if [ -z "$(CFG_GATE)" ]; then \
 		echo "pnr: FAILED: build $(BUILD_CFG) has no layout set up"; exit 1; \
 	fi
-	@rm -rf $(PNR_OUT)/status && mkdir -p $(PNR_OUT)/status
+	@rm -rf $(PNR_OUT)/status $(PNR_OUT)/logs && mkdir -p $(PNR_OUT)/status
 	@echo "pnr: build $(BUILD_CFG), $(words $(PNR_STEPS)) steps, $(PNR_JOBS) at a time: $(PNR_STEPS)"
 	@start=`date +%s`; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix $(PNR_OUT)/status/,$(PNR_STEPS)); \
@@ -238,6 +242,10 @@ pnr-build:
 	done; \
 	echo "pnr: done in $$((`date +%s` - start)) s"; \
 	echo "$$passed passed, $$failed failed"; \
+	if [ "$(strip $(PNR_DESIGNS))" != "$(strip $(PNR_ALL))" ]; then \
+		echo "pnr: FAILED: PNR_DESIGNS lays out only part of build $(BUILD_CFG), whose designs are $(strip $(PNR_ALL))"; \
+		failed=$$((failed + 1)); \
+	fi; \
 	[ $$failed -eq 0 ]
 
 # Build each netlist once, before the steps that read it start

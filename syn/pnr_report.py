@@ -10,6 +10,9 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
 
+# The engine's one clock, 575 MHz
+CLOCK_PERIOD_PS = 1739.0
+
 
 class ReportError(Exception):
     pass
@@ -49,11 +52,17 @@ def read_signoff(path):
             corner, side, value = words[1:]
             if value == "none":
                 raise ReportError(f"{path}:{number}: no constrained {side} path at {corner}")
+            if (corner, side) in slacks:
+                raise ReportError(f"{path}:{number}: {corner} {side} given twice")
             try:
                 slacks[(corner, side)] = float(value)
             except ValueError as error:
                 raise ReportError(f"{path}:{number}: cannot parse '{line}'") from error
+            if not math.isfinite(slacks[(corner, side)]):
+                raise ReportError(f"{path}:{number}: no finite slack in '{line}'")
         elif len(words) == 4 and words[0] == "nets" and words[2] == "unrouted":
+            if nets is not None:
+                raise ReportError(f"{path}:{number}: net count given twice")
             try:
                 nets = (int(words[1]), int(words[3]))
             except ValueError as error:
@@ -70,6 +79,22 @@ def read_signoff(path):
     if nets is None:
         raise ReportError(f"{path} lacks the net count")
     return slacks, nets
+
+
+def read_clocks(path):
+    """Read the clocks that the final constraints create, name and period."""
+    clocks = []
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.startswith("create_clock"):
+            continue
+        match = re.match(r"create_clock -name (\S+) -period (\S+) ", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        try:
+            clocks.append((match.group(1), float(match.group(2))))
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'") from error
+    return clocks
 
 
 def count_drc(path):
@@ -94,6 +119,7 @@ def last_router_count(path):
 
 def check(work, top):
     reports = work / "reports" / "asap7" / top / "base"
+    results = work / "results" / "asap7" / top / "base"
     logs = work / "logs" / "asap7" / top / "base"
     failures = []
 
@@ -106,6 +132,7 @@ def check(work, top):
             return None
 
     signoff = attempt(read_signoff, reports / "6_ion_signoff.rpt")
+    clocks = attempt(read_clocks, results / "6_final.sdc")
     drc_report = attempt(count_drc, reports / "5_route_drc.rpt")
     drc_log = attempt(last_router_count, logs / "5_2_route.log")
     route = attempt(read_json, logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
@@ -159,6 +186,10 @@ def check(work, top):
                     break
 
     # Apply the sign-off rules
+    if clocks is not None:
+        print("  clocks " + ", ".join(f"{name} {period:.0f} ps" for name, period in clocks))
+        if clocks != [("clk", CLOCK_PERIOD_PS)]:
+            failures.append(f"the layout is not timed with clk alone at {CLOCK_PERIOD_PS:.0f} ps")
     if signoff is not None:
         for (corner, side), slack in sorted(slacks.items()):
             # A slack that rounds to -0.0 is still negative

@@ -2,6 +2,7 @@
 """Synthesis report of either build against the storage plan."""
 
 import argparse
+import math
 import re
 import sys
 from collections import defaultdict
@@ -32,6 +33,9 @@ FLOP_ARRAYS = [
 ]
 
 PATHS_SHOWN = 10
+
+# The engine's one clock, 575 MHz
+CLOCK_PERIOD_PS = 1739.0
 
 # The top of build Q holds the block as this instance, so its paths are
 # compared with the plan without it
@@ -80,10 +84,16 @@ def read_summary(path):
             try:
                 if key == "end" and len(fields) == 1:
                     ended = True
+                elif key in summary and key in list(SCALARS) + ["estimate_slack_ps"]:
+                    raise ReportError(f"{where}: {key} given twice")
                 elif key in SCALARS and len(fields) == 2:
                     summary[key] = SCALARS[key](fields[1])
+                    if SCALARS[key] is float and not math.isfinite(summary[key]):
+                        raise ValueError
                 elif key == "estimate_slack_ps" and len(fields) == 4:
                     summary[key] = (float(fields[1]), fields[2], fields[3])
+                    if not math.isfinite(summary[key][0]):
+                        raise ValueError
                 elif key == "macro_group" and len(fields) == 4:
                     summary[key].append((unwrap(fields[1]), fields[2], int(fields[3])))
                 elif key == "macro_area_um2" and len(fields) == 3:
@@ -120,6 +130,8 @@ def report_timing(summary, failures):
     print("Timing")
     period = summary["period_ps"]
     print(f"  Clock period {period:.0f} ps ({1e6 / period:.0f} MHz)")
+    if period != CLOCK_PERIOD_PS:
+        failures.append(f"synthesized for {period:.0f} ps, not the clock of {CLOCK_PERIOD_PS:.0f} ps")
 
     # The layout estimate decides, since it counts wires, clock tree and repair
     clock_slack = summary["clock_slack_ps"]
