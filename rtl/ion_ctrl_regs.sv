@@ -263,12 +263,14 @@ module ion_ctrl_regs
       active_q <= 1'b1;
 
       // Capture address and data
-      if (reg_req_i.aw_valid && reg_rsp_o.aw_ready) begin
-        aw_held_q <= 1'b1;
+      // A free slot's fields follow the port, so that a valid input loads only its held flag and
+      // never fans out to the enables of the whole field.
+      if (reg_rsp_o.aw_ready) begin
+        aw_held_q <= reg_req_i.aw_valid;
         aw_addr_q <= reg_req_i.aw.addr[15:2];
       end
-      if (reg_req_i.w_valid && reg_rsp_o.w_ready) begin
-        w_held_q <= 1'b1;
+      if (reg_rsp_o.w_ready) begin
+        w_held_q <= reg_req_i.w_valid;
         w_data_q <= reg_req_i.w.data;
         w_strb_q <= reg_req_i.w.strb;
       end
@@ -284,8 +286,8 @@ module ion_ctrl_regs
       end
 
       // Read in two steps
-      if (reg_req_i.ar_valid && reg_rsp_o.ar_ready) begin
-        ar_pending_q <= 1'b1;
+      if (reg_rsp_o.ar_ready) begin
+        ar_pending_q <= reg_req_i.ar_valid;
         ar_addr_q    <= reg_req_i.ar.addr[15:2];
       end
       if (ar_pending_q) begin
