@@ -55,6 +55,8 @@ module ion_stream_fetch
   buffer_count_t                                in_flight     [NumArrays];
   buffer_count_t                                room          [NumArrays];
   burst_t                                       burst         [NumArrays];
+  beat_count_t                                  left_after    [NumArrays];
+  beat_addr_t                                   addr_after    [NumArrays];
   logic          [               NumArrays-1:0] eligible;
 
   // Issue
@@ -78,8 +80,17 @@ module ion_stream_fetch
 
   // Current job state
   for (genvar array = 0; array < NumArrays; array++) begin : gen_array_state
-    page_room_t page_room;
-    burst_t     limit;
+    localparam int unsigned AddrHighWidth = BeatAddrWidth - BurstWidth;
+    localparam int unsigned LeftHighWidth = ArrayBeatWidth - BurstWidth;
+
+    page_room_t                     page_room;
+    burst_t                         limit;
+    logic       [AddrHighWidth-1:0] addr_high;
+    logic       [AddrHighWidth-1:0] addr_high_up;
+    logic       [     BurstWidth:0] addr_low;
+    logic       [LeftHighWidth-1:0] left_high;
+    logic       [LeftHighWidth-1:0] left_high_down;
+    logic       [     BurstWidth:0] left_low;
 
     assign array_done[array] = (beats_left[array] == '0);
 
@@ -106,6 +117,23 @@ module ion_stream_fetch
     assign eligible[array] = loaded && !abandon_i && !array_done[array] && !busy[array] &&
         (chunk[array] != '0) && (room[array] >= buffer_count_t'(
         (chunk[array] < burst_t'(MinBurstBeats)) ? chunk[array] : burst_t'(MinBurstBeats)));
+
+    // Advance the address and the count by the burst
+    // The burst depends on the buffer fill late in the cycle, so it meets only the low bits of
+    // each sum, and their carry or borrow picks the high bits, stepped ahead from the flops.
+    assign addr_high = next_addr[array][BeatAddrWidth-1:BurstWidth];
+    assign addr_high_up = addr_high + AddrHighWidth'(1);
+    assign addr_low = {1'b0, next_addr[array][BurstWidth-1:0]} + {1'b0, burst[array]};
+    assign addr_after[array] = {
+      addr_low[BurstWidth] ? addr_high_up : addr_high, addr_low[BurstWidth-1:0]
+    };
+
+    assign left_high = beats_left[array][ArrayBeatWidth-1:BurstWidth];
+    assign left_high_down = left_high - LeftHighWidth'(1);
+    assign left_low = {1'b0, beats_left[array][BurstWidth-1:0]} - {1'b0, burst[array]};
+    assign left_after[array] = {
+      left_low[BurstWidth] ? left_high_down : left_high, left_low[BurstWidth-1:0]
+    };
   end
 
   // Pick the next array after the last one served
@@ -161,8 +189,8 @@ module ion_stream_fetch
         last_grant <= grant;
         for (int unsigned array = 0; array < NumArrays; array++) begin
           if (grant[array]) begin
-            next_addr[array]  <= next_addr[array] + beat_addr_t'(issue_beats);
-            beats_left[array] <= beats_left[array] - beat_count_t'(issue_beats);
+            next_addr[array]  <= addr_after[array];
+            beats_left[array] <= left_after[array];
           end
         end
       end
@@ -229,7 +257,7 @@ module ion_stream_fetch
     end else begin
       for (int unsigned array = 0; array < NumArrays; array++) begin
         logic [BufferCountWidth-1:0] reserve;
-        reserve = (issue && grant[array]) ? buffer_count_t'(issue_beats) : '0;
+        reserve = (issue && grant[array]) ? buffer_count_t'(burst[array]) : '0;
         in_flight[array] <= in_flight[array] + reserve - buffer_count_t'(push_o[array]);
         issued_o[array]  <= issued_o[array] + MarkWidth'(reserve);
       end
