@@ -13,8 +13,9 @@ also reads row-wise 8-bit (Q8) tables with a binary32 scale and bias per row,
 and a bfloat16 table behaves in build Q exactly as in build S, bit for bit.
 The build is a value of the configuration struct (`IonCfgS` or `IonCfgQ` in
 `ion_pkg`), and the Q logic is generated only where it enables it.
-Release 1.0 of the block was build S alone. Release 2.0 adds build Q, and
-both builds pass `make pnr` on the current sources.
+Release 1.0 of the block was build S alone. Release 2.0 adds build Q. Both
+builds and the PQ retrieval engine pass `make synth` and `make pnr` on the
+current sources.
 
 ```
              AXI4-Lite
@@ -111,8 +112,8 @@ outside CI:
 | Target | What it does |
 | --- | --- |
 | `make model` | runs the Murphi models with rumur |
-| `make synth` | synthesizes one build at full size for ASAP7 at 575 MHz and checks the storage plan; `BUILD_CFG=s` (the default) or `BUILD_CFG=q` picks the build, and `BUILD_CFG=pq` the PQ retrieval engine (`ion_pq_top`), which `make pnr` does not take yet |
-| `make pnr` | for the build that `BUILD_CFG` picks, synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S |
+| `make synth` | synthesizes build S, build Q and the PQ retrieval engine (`ion_pq_top`) in turn, each at full size for ASAP7 at 575 MHz, times each by the synthesis tool's layout estimate and checks its storage plan; it goes on past a failed build and fails at the end if any failed, and `BUILD_CFG=s`, `q` or `pq` takes one build alone |
+| `make pnr` | takes build S, build Q and the PQ retrieval engine in turn, as `make synth` does, and fails at the end if any failed; for each it synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S and in the PQ retrieval engine, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S; `BUILD_CFG=s`, `q` or `pq` takes one build alone |
 
 The random traffic test runs longer with
 `make top-traffic-1 TRAFFIC_ARGS="+traffic_cycles=600000 +max_cycles=3000000"`.
@@ -133,7 +134,7 @@ in [tools/](tools/README.rst), which says which tool runs each step.
 | `dv/py/` | the NumPy replay and the error-bound check |
 | `dv/formal/` | proof wrappers and their SymbiYosys tasks |
 | `dv/cov/` | the coverage run, its report and its exclusions |
-| `dv/gate/` | the gate-level reset test |
+| `dv/gate/` | the gate-level reset test and the file lists of each build's netlist runs |
 | `dv/mutants/` | the mutant tables and their runner |
 | `model/` | Murphi models |
 | `syn/` | constraints, layout settings and report checks |
@@ -180,8 +181,10 @@ their replays (`py-pq-replay-*`). The mutant table `dv/mutants/mutants_pq.tsv`
 holds 30 rows over the units, 15 of them in control logic, and `make mutants`
 runs it with its own waivers (`dv/mutants/waivers_pq.tsv`): the rows of the
 control and output units are caught by `pq-random` but p029, which is waived,
-and the others by the unit tests. The draw put no row in the memory port. `make synth BUILD_CFG=pq`
-synthesizes the block. `make coverage` and `make pnr` do not take it yet.
+and the others by the unit tests. The draw put no row in the memory port. `make synth` and `make pnr` take
+the block as their third build (`BUILD_CFG=pq` alone), and `make pnr` lays
+it out whole and each of its seven units alone. `make coverage` does not take
+it yet.
 
 ## Measured results
 
@@ -212,93 +215,101 @@ from the layout runs that the Layout section below describes.
 | PQ retrieval engine: share of read-channel cycles that carry code beats during a job's scan, 65,536 items in 8 segments, k = 100, codes at random, latency 150 to 300 cycles with backpressure | 91.1% at M = 8, 93.0% at M = 16, 94.0% at M = 32 | at least 85% each | `make test` (`pq-rate`) |
 | PQ retrieval engine: share of read-channel cycles that carry data beats over 32 back-to-back jobs of 4,096 items at D = 128 (query, codebook and codes counted) | 91.6% | none stated | `make test` (`pq-rate`) |
 | Mutants of the PQ retrieval engine killed | 29 of 30 killed, the rows of the control and output units by `pq-random`, the others by the unit tests; p029 survives and is waived as equivalent (see the known issues) | all but at most two | `make mutants` (the PQ table's run) |
-| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | missed by 2.0 ps by the synthesis tool's layout estimate, on the streamer's offsets check; with ideal clocks and no repair, worst slack -57.7 ps over 6 endpoints, four of them in the streamer's offsets check, none in the arithmetic, whose thinnest margin is 23.1 ps (see the known issues); the layout meets both corners | met | `make synth` |
-| Cells, flops, register-file tiles and area of build S after synthesis | 554,928 cells, 108,458 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,668 µm² | | `make synth` |
-| Synthesis of build Q at full size, same corner and constraints | met with 64.0 ps to spare by the layout estimate; with ideal clocks and no repair, worst slack -101.0 ps over 13 endpoints, all but one in the streamer's offsets check, none in the arithmetic (see the known issues); 710,510 cells, 142,381 flops, the same 66 tiles as build S, 114,548 µm², storage as planned | met | `make synth BUILD_CFG=q` |
-| Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 83.0 ps to spare by the layout estimate, whose worst path runs from an identifier rule read into the output unit's identifier sum; with ideal clocks and no repair, worst slack -29.8 ps over 5 endpoints (see the known issues); the top-k list cell's compare and select 28.3 ps, the output unit's worst 88.3 ps | met | `make synth BUILD_CFG=pq` |
-| Cells, flops, macros and area of the PQ retrieval engine after synthesis | 410,944 cells, 84,847 flops, 32 macros of 256 × 32 (LUT) and 23 tiles of 128 × 64 (16 data buffer, 2 result buffer, 4 identifier rules, 1 release queue), 75,170 µm², of which the stores take 25,160 µm²; the output unit's window of 32 identifier reads is 2,048 flops | storage as planned | `make synth BUILD_CFG=pq` |
+| Synthesis of build S at full size, ASAP7 slow corner, 1,739 ps with 100 ps setup uncertainty | met with 21.0 ps to spare by the synthesis tool's layout estimate, whose worst path runs from the memory port's write spill register to the AXI write data; with ideal clocks and no repair, no endpoint below zero, worst 6.1 ps on the streamer's read row count; the thinnest margin of the arithmetic 78.8 ps | met | `make synth` |
+| Cells, flops, register-file tiles and area of build S after synthesis | 557,447 cells, 108,501 flops, 54 tiles of 128 × 64 and 12 of 32 × 46, 92,767 µm², storage as planned | storage as planned | `make synth` |
+| Synthesis of build Q at full size, same corner and constraints | met with 58.0 ps to spare by the layout estimate, whose worst path runs from a binary32 by bf16 multiplier's product into an accumulator lane's operand register (45.7 ps); with ideal clocks and no repair, worst slack -60.2 ps over 4 endpoints, all in the streamer's read row count (see the known issues); 709,136 cells, 142,434 flops, the same 66 tiles as build S, 114,750 µm², storage as planned | met | `make synth` |
+| Synthesis of the PQ retrieval engine at full size, same corner and constraints (`syn/ion_pq.sdc`) | met with 83.0 ps to spare by the layout estimate, whose worst path runs from an identifier rule read into the output unit's identifier sum; with ideal clocks and no repair, worst slack -29.8 ps over 5 endpoints (see the known issues); the top-k list cell's compare and select 28.3 ps | met | `make synth` |
+| Cells, flops, macros and area of the PQ retrieval engine after synthesis | 410,944 cells, 84,847 flops, 32 macros of 256 × 32 (LUT) and 23 tiles of 128 × 64 (16 data buffer, 2 result buffer, 4 identifier rules, 1 release queue), 75,170 µm², of which the stores take 25,160 µm²; the output unit's window of 32 identifier reads is 2,048 flops | storage as planned | `make synth` |
 | Share of cycles in which the accumulator takes a group, Q8 tables, bags of 20 to 200 rows, latency 150 to 300 cycles | 99.64% at 64, 99.75% at 80, 99.84% at 128 and 99.92% at 256 dimensions | one group per cycle, at least 85% | `make test` (`top-q8-rate-q`) |
 | Worst binary32 error over the Q8 bags of every top-level dump, and over the Q8 bags of up to 4,096 rows built to cancel, weighted and unweighted | 0.37 of the bound over 466 Q8 bags; 0.20 of the bound over the cancelling stimulus | within 2^-22 of the sum of \|w*x\| | `make test` (`py-bound-top`, `py-bound-stim`) |
 | Binary32 by bf16 multiplier and its remainder against SoftFloat and exact products | 164,480 vectors, no mismatch | no mismatch | `make test` (`test-fp32-bf16-mul`) |
-| The build S block's synthesized netlist against the RTL, unit by unit | `ion_accum` 34 s, `ion_stream` 20 s, `ion_ctrl` 32 s, `ion_rob` 6 s, `ion_vermgr` 9 s, `ion_memport` 4 s, `ion_merge` (from its own synthesis run) 81 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr` (`pnr-rtl-ion_top`) |
-| The build Q block's synthesized netlist against the RTL, unit by unit | `ion_accum` 37 s, `ion_stream` 18 s, `ion_ctrl` 20 s, `ion_rob` 5 s, `ion_vermgr` 8 s, `ion_memport` 3 s, `ion_dequant` 21 s, `ion_merge` (from its own synthesis run) 68 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr BUILD_CFG=q` (`pnr-rtl-ion_top_q`) |
+| The build S block's synthesized netlist against the RTL, unit by unit | `ion_accum` 50 s, `ion_stream` 30 s, `ion_ctrl` 31 s, `ion_rob` 7 s, `ion_vermgr` 9 s, `ion_memport` 4 s, `ion_merge` (from its own synthesis run) 93 s, the top level with the units as black boxes under 1 s, each equivalent | equivalent | `make pnr` (`pnr-rtl-ion_top`) |
+| The build Q block's synthesized netlist against the RTL, unit by unit | `ion_accum` 73 s, `ion_stream` 38 s, `ion_ctrl` 73 s, `ion_rob` 18 s, `ion_vermgr` 30 s, `ion_memport` 15 s, `ion_dequant` 94 s, `ion_merge` (from its own synthesis run) 228 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr` (`pnr-rtl-ion_top_q`) |
+| The PQ retrieval engine's synthesized netlist against the RTL, unit by unit | `ion_pq_ctrl` 14 s, `ion_pq_reader` 34 s, `ion_pq_lut_build` 100 s, `ion_pq_scan` 44 s, `ion_pq_topk` 118 s, `ion_pq_out` 16 s, `ion_pq_memport` 11 s, the top level with the units as black boxes 1 s, each equivalent | equivalent | `make pnr` (`pnr-rtl-ion_pq_top`) |
 | The build S block's synthesized netlist in the simulator | `smoke` (seed 1) passes (206 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` (`pnr-gate-smoke`, `pnr-gate-reset`) |
-| The build Q block's synthesized netlist in the simulator | `q8_mixed` (bf16 and Q8 jobs back to back on one ring and across rings, seed 131) passes (27,415 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr BUILD_CFG=q` (`pnr-gate-smoke`, `pnr-gate-reset`) |
+| The build Q block's synthesized netlist in the simulator | `q8_mixed` (bf16 and Q8 jobs back to back on one ring and across rings, seed 131) passes (27,415 checks); from unknown state, reset leaves the 11 control outputs known and inactive (2,981 checks) | pass | `make pnr` (`pnr-gate-smoke`, `pnr-gate-reset`) |
+| The PQ retrieval engine's synthesized netlist in the simulator | `smoke` (seed 1) passes (1,426 checks, 0 errors), with the block's own port structs mapped to the bench's; from unknown state, reset leaves the 11 control outputs known and inactive (3,236 checks) | pass | `make pnr` (`pnr-gate-smoke`, `pnr-gate-reset`) |
 | Murphi models, states explored | versions 7,999,656, read tracker 3,183,232, read tracker with Q8 rows 2,925,024, no error or deadlock | no error | `make model` |
 
 ### Layout
 
-`make pnr` and `make pnr BUILD_CFG=q` lay out each build's whole block at full
-size and then its units alone, from one config (`syn/config.mk`) and one SDC
-(`syn/ion_layout.sdc`). The figures below come from one run of each on the
-current sources, with `PNR_JOBS=2` and `PNR_CORES=4` on a machine shared
-with other jobs (1,123 s for build S and 969 s for build Q). The version
-manager's checks changed after the run, in code that synthesis does not
-read. Every step of
-both runs passed. Every net of every layout is routed, and the router reports
-no DRC violation in its report, its log or the flow's metrics. Slack is taken
-after 50 ps of setup and 10 ps of hold uncertainty, which the SDC holds back
-for clock jitter and on-chip variation that the flow does not model. Layout
-repair also aims at 20 ps of setup slack, because detailed routing took up to
-13 ps from paths that repair had left at zero. The repair after global routing
-times hold at the register-file tiles with 40 ps more uncertainty than the
-SDC, because global-route estimates read hold at the tiles' pins up to 34 ps
-better than the routed layout. The routed layout is timed with the SDC's
-figures alone. The target is no negative setup or hold slack at either
-corner.
+`make pnr` lays out build S, build Q and the PQ retrieval engine in turn. Each
+build's whole block is laid out at full size, and then each of its units
+alone, from one config (`syn/config.mk`) and one SDC (`syn/ion_layout.sdc`).
+The figures below come from one run of plain `make synth` and then plain
+`make pnr` from a clean checkout of the current sources, on an 8-core machine
+with the defaults `PNR_JOBS=2` and `PNR_CORES=4` (1,545 s for build S, 1,957 s for
+build Q and 1,873 s for the PQ retrieval engine, 5,375 s in all, part of it
+beside a CI run). Every step of the three builds passed. Every net of every
+layout is routed, and the router reports no DRC violation in its report, its
+log or the flow's metrics. Slack is taken after 50 ps of setup and 10 ps of
+hold uncertainty, which the SDC holds back for clock jitter and on-chip
+variation that the flow does not model. Layout repair also aims at 20 ps of
+setup slack, because detailed routing took up to 13 ps from paths that repair
+had left at zero. The repair after global routing times hold at the memory
+macros with 40 ps more uncertainty than the SDC, because global-route
+estimates read hold at the register-file tiles' pins up to 34 ps better than
+the routed layout. The routed layout is timed with the SDC's figures alone.
+The target is no negative setup or hold slack at either corner.
 
 | Design | Build | Cells | Macros | Cell area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed netlist equal to | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| whole block | S | 627,113 | 67 | 98,229 µm² | 47.5% | 93.7 ps | 32.5 ps | 616.8 ps | 7.4 ps | the laid-out netlist (21 s) | `make pnr` (`pnr-ion_top`) |
-| whole block | Q | 794,766 | 67 | 121,160 µm² | 47.5% | 68.3 ps | 36.2 ps | 617.8 ps | 10.4 ps | the laid-out netlist (17 s) | `make pnr BUILD_CFG=q` (`pnr-ion_top_q`) |
-| `ion_merge` | S | 288,121 | 12 | 37,313 µm² | 49.3% | 59.5 ps | 31.2 ps | 311.6 ps | 0.7 ps | the RTL (99 s) | `make pnr` (`pnr-ion_merge`) |
-| `ion_accum` | S | 189,118 | 32 | 31,768 µm² | 47.9% | 100.5 ps | 21.2 ps | 577.3 ps | 9.3 ps | the RTL (48 s) | `make pnr` (`pnr-ion_accum`) |
-| `ion_accum` | Q | 270,122 | 32 | 42,554 µm² | 48.1% | 47.2 ps | 17.8 ps | 574.9 ps | 8.6 ps | the RTL (43 s) | `make pnr BUILD_CFG=q` (`pnr-ion_accum`) |
-| `ion_stream` | S | 82,426 | 0 | 11,137 µm² | 51.5% | 126.6 ps | 56.5 ps | 637.0 ps | 18.8 ps | the RTL (19 s) | `make pnr` (`pnr-ion_stream`) |
-| `ion_stream` | Q | 83,772 | 0 | 11,238 µm² | 51.8% | 126.6 ps | 58.5 ps | 633.3 ps | 21.2 ps | the RTL (16 s) | `make pnr BUILD_CFG=q` (`pnr-ion_stream`) |
-| `ion_ctrl` | S | 71,385 | 0 | 9,848 µm² | 54.1% | 117.7 ps | 65.1 ps | 639.4 ps | 24.2 ps | the RTL (25 s) | `make pnr` (`pnr-ion_ctrl`) |
-| `ion_ctrl` | Q | 71,530 | 0 | 9,842 µm² | 53.9% | 58.2 ps | 65.0 ps | 635.7 ps | 24.1 ps | the RTL (23 s) | `make pnr BUILD_CFG=q` (`pnr-ion_ctrl`) |
-| `ion_dequant` | Q | 94,251 | 0 | 12,584 µm² | 48.6% | 173.3 ps | 29.9 ps | 627.2 ps | 3.0 ps | the RTL (25 s) | `make pnr BUILD_CFG=q` (`pnr-ion_dequant`) |
-| `ion_vermgr` | S | 24,881 | 3 | 4,115 µm² | 50.2% | 53.3 ps | 66.3 ps | 268.8 ps | 24.3 ps | the RTL (8 s) | `make pnr` (`pnr-ion_vermgr`) |
-| `ion_vermgr` | Q | 25,477 | 3 | 4,223 µm² | 50.0% | 63.5 ps | 64.9 ps | 266.8 ps | 24.1 ps | the RTL (7 s) | `make pnr BUILD_CFG=q` (`pnr-ion_vermgr`) |
-| `ion_rob` | S | 24,993 | 20 | 8,309 µm² | 50.8% | 88.9 ps | 66.2 ps | 293.3 ps | 22.6 ps | the RTL (3 s) | `make pnr` (`pnr-ion_rob`) |
-| `ion_rob` | Q | 25,651 | 20 | 8,438 µm² | 50.4% | 85.7 ps | 65.0 ps | 304.2 ps | 22.7 ps | the RTL (4 s) | `make pnr BUILD_CFG=q` (`pnr-ion_rob`) |
+| whole block | S | 620,452 | 67 | 97,672 µm² | 47.2% | 202.0 ps | 25.1 ps | 656.6 ps | 5.4 ps | the laid-out netlist (18 s) | `make pnr` (`pnr-ion_top`) |
+| whole block | Q | 793,755 | 67 | 121,047 µm² | 47.4% | 169.3 ps | 25.7 ps | 651.7 ps | 10.0 ps | the laid-out netlist (25 s) | `make pnr` (`pnr-ion_top_q`) |
+| whole block | PQ | 462,770 | 55 | 78,916 µm² | 46.9% | 111.8 ps | 38.3 ps | 637.7 ps | 11.4 ps | the laid-out netlist (30 s) | `make pnr` (`pnr-ion_pq_top`) |
+| `ion_merge` | S | 288,121 | 12 | 37,313 µm² | 49.3% | 59.5 ps | 31.2 ps | 311.6 ps | 0.7 ps | the RTL (121 s) | `make pnr` (`pnr-ion_merge`) |
+| `ion_accum` | S | 189,118 | 32 | 31,768 µm² | 47.9% | 100.5 ps | 21.2 ps | 577.3 ps | 9.3 ps | the RTL (62 s) | `make pnr` (`pnr-ion_accum`) |
+| `ion_accum` | Q | 270,122 | 32 | 42,554 µm² | 48.1% | 47.2 ps | 17.8 ps | 574.9 ps | 8.6 ps | the RTL (74 s) | `make pnr` (`pnr-ion_accum`) |
+| `ion_stream` | S | 86,593 | 0 | 11,464 µm² | 52.5% | 108.3 ps | 59.0 ps | 629.1 ps | 18.4 ps | the RTL (31 s) | `make pnr` (`pnr-ion_stream`) |
+| `ion_stream` | Q | 85,064 | 0 | 11,387 µm² | 52.0% | 106.0 ps | 61.5 ps | 626.9 ps | 19.8 ps | the RTL (32 s) | `make pnr` (`pnr-ion_stream`) |
+| `ion_ctrl` | S | 71,192 | 0 | 9,826 µm² | 54.0% | 23.6 ps | 65.2 ps | 617.8 ps | 24.2 ps | the RTL (46 s) | `make pnr` (`pnr-ion_ctrl`) |
+| `ion_ctrl` | Q | 71,145 | 0 | 9,814 µm² | 53.8% | 31.2 ps | 64.7 ps | 619.0 ps | 23.9 ps | the RTL (47 s) | `make pnr` (`pnr-ion_ctrl`) |
+| `ion_dequant` | Q | 94,251 | 0 | 12,584 µm² | 48.6% | 173.3 ps | 29.9 ps | 627.2 ps | 3.0 ps | the RTL (34 s) | `make pnr` (`pnr-ion_dequant`) |
+| `ion_vermgr` | S | 24,881 | 3 | 4,115 µm² | 50.2% | 53.3 ps | 66.3 ps | 268.8 ps | 24.3 ps | the RTL (10 s) | `make pnr` (`pnr-ion_vermgr`) |
+| `ion_vermgr` | Q | 25,477 | 3 | 4,223 µm² | 50.0% | 63.5 ps | 64.9 ps | 266.8 ps | 24.1 ps | the RTL (13 s) | `make pnr` (`pnr-ion_vermgr`) |
+| `ion_rob` | S | 24,993 | 20 | 8,309 µm² | 50.8% | 88.9 ps | 66.2 ps | 293.3 ps | 22.6 ps | the RTL (5 s) | `make pnr` (`pnr-ion_rob`) |
+| `ion_rob` | Q | 25,651 | 20 | 8,438 µm² | 50.4% | 85.7 ps | 65.0 ps | 304.2 ps | 22.7 ps | the RTL (4 s) | `make pnr` (`pnr-ion_rob`) |
 | `ion_memport` | S | 10,571 | 0 | 1,137 µm² | 67.9% | 348.9 ps | 31.2 ps | 411.6 ps | 10.5 ps | the RTL (2 s) | `make pnr` (`pnr-ion_memport`) |
+| `ion_pq_ctrl` | PQ | 17,175 | 0 | 2,259 µm² | 51.8% | 100.4 ps | 58.9 ps | 601.0 ps | 14.3 ps | the RTL (10 s) | `make pnr` (`pnr-ion_pq_ctrl`) |
+| `ion_pq_reader` | PQ | 40,493 | 17 | 9,890 µm² | 50.9% | 38.4 ps | 16.6 ps | 273.9 ps | 13.1 ps | the RTL (13 s) | `make pnr` (`pnr-ion_pq_reader`) |
+| `ion_pq_lut_build` | PQ | 118,912 | 0 | 14,916 µm² | 47.8% | 226.4 ps | 31.7 ps | 395.9 ps | 9.8 ps | the RTL (41 s) | `make pnr` (`pnr-ion_pq_lut_build`) |
+| `ion_pq_scan` | PQ | 95,266 | 32 | 21,802 µm² | 51.6% | 56.3 ps | 31.1 ps | 605.3 ps | 8.1 ps | the RTL (38 s) | `make pnr` (`pnr-ion_pq_scan`) |
+| `ion_pq_topk` | PQ | 202,971 | 0 | 28,266 µm² | 47.6% | 17.1 ps | 46.9 ps | 575.5 ps | 14.7 ps | the RTL (92 s) | `make pnr` (`pnr-ion_pq_topk`) |
+| `ion_pq_out` | PQ | 26,552 | 6 | 5,062 µm² | 51.8% | 61.0 ps | 58.5 ps | 280.0 ps | 24.2 ps | the RTL (12 s) | `make pnr` (`pnr-ion_pq_out`) |
+| `ion_pq_memport` | PQ | 9,067 | 0 | 985 µm² | 67.7% | 347.1 ps | 44.7 ps | 410.3 ps | 11.0 ps | the RTL (3 s) | `make pnr` (`pnr-ion_pq_memport`) |
 
 Build Q lays out alone `ion_dequant` and the units that its configuration
 changes, each synthesized and proved with the configuration of build Q
 (`Cfg = ion_pkg::IonCfgQ`) rather than its default, which is that of build S.
 `ion_merge` and `ion_memport` read no field that differs between the builds,
-so their layouts are those of build S. The whole block's routed netlist is
-proved equal to the netlist that was laid out, gate to gate, and that
-netlist, whose units synthesis keeps apart, is proved equal to the RTL unit
-by unit, then the top level with the units as black boxes (the rows above).
-`ion_merge` enters each block's netlist from its own synthesis run, because
-its proof inside the block's own synthesis ended undecided three times (after
-1,991 s, 3,052 s and 3,098 s), so that unit is built to the SDC's port budgets
-and is not optimized across its boundary. The layouts use copies of the
-register-file abstracts whose M4 rails and obstruction are moved back from the
-pin column (`syn/regfile_lef.py`), because the platform's abstracts leave no
-room for the router to reach the pins. The macros are placeholders, so this
-changes no real layout.
+so their layouts are those of build S. The PQ retrieval engine lays out each
+of its seven units, and its LUT's one-port RAMs (`fakeram7_256x32`) sit in the
+layouts of the whole block and of `ion_pq_scan`. The whole block's routed
+netlist is proved equal to the netlist that was laid out, gate to gate, and
+that netlist, whose units synthesis keeps apart, is proved equal to the RTL
+unit by unit, then the top level with the units as black boxes (the rows of
+the measured results). `ion_merge` enters each gather block's netlist from its
+own synthesis run, because its proof inside the block's own synthesis ended
+undecided three times (after 1,991 s, 3,052 s and 3,098 s), so that unit is
+built to the SDC's port budgets and is not optimized across its boundary. The
+layouts use copies of the memory abstracts whose M4 rails and obstruction are
+moved back from the pin column (`syn/regfile_lef.py`), because the platform's
+abstracts leave no room for the router to reach the pins. The macros are
+placeholders, so this changes no real layout.
 
 ## Known issues
 
-- `make synth` of build S misses the clock by 2.0 ps by the synthesis tool's
-  layout estimate, on the streamer's offsets check, from the previous offset
-  register into the check's state. With ideal clocks and no repair 6
-  endpoints are below zero, worst -57.7 ps: four in the streamer's offsets
-  check (the check's state and the read valid flag), one in the merge unit's
-  completion write queue (-8.3 ps) and one in the version manager's drop pick
-  (-5.3 ps). The thinnest margin of the arithmetic is 23.1 ps, from a bf16
-  multiplier's product into an accumulator lane's operand register. The
-  layout of the same RTL meets both corners (`make pnr`, the Layout section).
-  The synthesis tool spends the time that the RTL frees on area, and builds
-  ripple chains and unbuffered wide fan-outs wherever its layout estimate
-  leaves time, so its failing paths move between runs, also where their own
-  unit did not change. The copies and the sums that must stay apart in the
-  RTL for timing are kept with `keep` attributes, without which synthesis
-  merges them again.
+- `make synth` meets the clock in build Q by the layout estimate with 58.0 ps
+  to spare, but with ideal clocks and no repair 4 endpoints are below zero,
+  all bits of the streamer's read row count behind its offsets slot (worst
+  -60.2 ps). In build S the same count is the worst ideal-clock endpoint,
+  with 6.1 ps to spare. The layouts meet both corners (`make pnr`, the Layout
+  section). The synthesis tool spends the time that the RTL frees on area,
+  and builds ripple chains and unbuffered wide fan-outs wherever its layout
+  estimate leaves time, so its failing paths move between runs, also where
+  their own unit did not change. The copies and the sums that must stay apart
+  in the RTL for timing are kept with `keep` attributes, without which
+  synthesis merges them again.
 - The tile hold margin is 40 ps because routing read hold at the tiles of
   `ion_merge` up to 34 ps worse than the global-route estimate, over three
   layouts of that unit. A layout whose routing moves a tile path further fails
@@ -306,6 +317,11 @@ changes no real layout.
   routing, so a run that skips that repair (`SKIP_INCREMENTAL_REPAIR`) gets
   none. In the current run, `ion_merge` of build S laid out alone meets BC
   hold with 0.7 ps to spare.
+- The memory macros are the platform's placeholders, whose one timing model
+  is typical (0.7 V, 25 °C). The layout reads it at both corners, so the
+  paths into and out of the register files and the LUT RAMs are timed with
+  typical macro delays at WC and BC. The synthesis run reads the same model
+  at the slow corner.
 - In trial layouts of `ion_accum` and `ion_rob` of build Q, routing took up
   to 28 ps of WC setup slack from paths after global routing, more than the
   20 ps that repair keeps in hand, so a path that repair leaves at that
@@ -355,27 +371,19 @@ changes no real layout.
   tracker's check-only state that only Q8 rows take. In build Q it also misses
   a `STAGE_DIM` write whose byte 1 strobe is low, which only the build S tests
   make.
-- `make synth BUILD_CFG=q` meets 1,739 ps by the tool's layout estimate with
-  64.0 ps to spare, but with ideal clocks and no repair 13 endpoints are below
-  zero, worst -101.0 ps. All but one are in the streamer's offsets check, from
-  the previous offset register into the check's state (-101.0 ps), the bag
-  queue (-59.8 ps) and the read valid flag (-28.6 ps). The other is the
-  version manager's event queue write (-1.4 ps). The layout estimate's worst
-  path, with 45.7 ps, runs from a binary32 by bf16 multiplier's product into an
-  accumulator lane's operand register.
-- `make synth BUILD_CFG=pq` meets the clock by the layout estimate with
-  83.0 ps to spare, but with ideal clocks and no repair 5 endpoints are below
-  zero: the reader's free beat count behind its issue pointer (-29.8 ps), a
-  top-k candidate queue's fill behind the end token queue (-26.6 ps, and
-  -22.1 and -21.0 ps on two more bits) and the reader's next segment
-  register behind its look-ahead pop (-7.9 ps). The paths of the earlier runs
-  were fixed in the RTL: the top-k cell copies its select per 16 register
-  bits behind the one compare, the filter compares each key with the
+- `make synth` meets the clock in the PQ retrieval engine by the layout
+  estimate with 83.0 ps to spare, but with ideal clocks and no repair 5
+  endpoints are below zero: the reader's free beat count behind its issue
+  pointer (-29.8 ps), a top-k candidate queue's fill behind the end token
+  queue (-26.6 ps, and -22.1 and -21.0 ps on two more bits) and the reader's
+  next segment register behind its look-ahead pop (-7.9 ps). The paths of the
+  earlier runs were fixed in the RTL: the top-k cell copies its select per 16
+  register bits behind the one compare, the filter compares each key with the
   threshold as the key is registered (so the threshold lags the list by three
   cycles), the reader gives the data buffer's tiles their own read address
-  register, and the LUT builder gives the -2qc multipliers their own
-  centroid register. The top-k cell's path moved between -23.8 and +58.6 ps
-  over the runs, as synthesis spends freed time on area.
+  register, and the LUT builder gives the -2qc multipliers their own centroid
+  register. The top-k cell's path moved between -23.8 and +58.6 ps over the
+  runs, as synthesis spends freed time on area.
 - When a bfloat16 row is followed by a Q8 row whose dimension is a multiple
   of 32, the dequantizer can lose one group cycle at the boundary, because a
   bfloat16 row leaves its input queue no lead to hide the scale beat in
