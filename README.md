@@ -113,7 +113,7 @@ outside CI:
 | --- | --- |
 | `make model` | runs the Murphi models with rumur |
 | `make synth` | synthesizes build S, build Q and the PQ retrieval engine (`ion_pq_top`) in turn, each at full size for ASAP7 at 575 MHz, times each by the synthesis tool's layout estimate and checks its storage plan; it goes on past a failed build and fails at the end if any failed, and `BUILD_CFG=s`, `q` or `pq` takes one build alone |
-| `make pnr` | takes build S, build Q and the PQ retrieval engine in turn, as `make synth` does, and fails at the end if any failed; for each it synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves each routed netlist equal to its synthesized netlist and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S and in the PQ retrieval engine, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S; `BUILD_CFG=s`, `q` or `pq` takes one build alone |
+| `make pnr` | takes build S, build Q and the PQ retrieval engine in turn, as `make synth` does, and fails at the end if any failed; for each it synthesizes the whole block with its units kept apart, places and routes it and each of its units alone at full size, checks the sign-off reports, proves the block's routed netlist equal to the netlist that was laid out, each unit's routed netlist equal to its RTL and each unit of the block's netlist equal to its RTL, and runs one top-level test (`smoke` in build S and in the PQ retrieval engine, `q8_mixed` with bf16 and Q8 jobs in build Q) and a reset from unknown state on the block's synthesized netlist; build Q lays out alone `ion_dequant` and the units that its configuration changes (`ion_accum`, `ion_rob`, `ion_stream`, `ion_ctrl`, `ion_vermgr`), each with the configuration of build Q, and leaves `ion_merge` and `ion_memport`, which read no field that differs between the builds, to build S; `BUILD_CFG=s`, `q` or `pq` takes one build alone |
 
 The random traffic test runs longer with
 `make top-traffic-1 TRAFFIC_ARGS="+traffic_cycles=600000 +max_cycles=3000000"`.
@@ -301,7 +301,7 @@ placeholders, so this changes no real layout.
 
 - `make synth` meets the clock in build Q by the layout estimate with 58.0 ps
   to spare, but with ideal clocks and no repair 4 endpoints are below zero,
-  all bits of the streamer's read row count behind its offsets slot (worst
+  four bits of the streamer's read row count behind its offsets slot (worst
   -60.2 ps). In build S the same count is the worst ideal-clock endpoint,
   with 6.1 ps to spare. The layouts meet both corners (`make pnr`, the Layout
   section). The synthesis tool spends the time that the RTL frees on area,
