@@ -7,11 +7,10 @@ import re
 import sys
 from pathlib import Path
 
+from synth_report import CLOCK_PERIOD_PS
+
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
-
-# The engine's one clock, 575 MHz
-CLOCK_PERIOD_PS = 1739.0
 
 
 class ReportError(Exception):
