@@ -19,8 +19,10 @@ MAX_WAIVERS = 2
 TREE = ["Makefile", "tools", "rtl", "dv", "model", "sw", "syn", "doc"]
 
 # A mutant's test gets this many times its clean run time, and at least the floor
+# A mutant that stalls the PQ engine's output runs pq-random to its cycle watchdog, some four
+# times its clean run, and took over 120 s with every core busy, so the floor leaves room for it.
 TIMEOUT_FACTOR = 5
-TIMEOUT_FLOOR = 120
+TIMEOUT_FLOOR = 300
 
 
 def read_rows(path, columns):
