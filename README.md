@@ -106,7 +106,7 @@ twins and check the same bits against the same model. Each top-level test's
 dump is replayed by `py-replay-<run>` and checked by `py-bound-top`.
 
 `.ci/run` installs what a fresh machine lacks and calls `make ci`. From a
-clean checkout with an empty HOME it took 25 minutes on 8 cores. These run
+clean checkout with an empty HOME it took 36 minutes on 8 cores. These run
 outside CI:
 
 | Target | What it does |
